@@ -1,0 +1,166 @@
+Soursop-SCL microarchitecture
+=============================
+
+Soursop-SCL decodes one candidate at a time with a list of eight paths. The
+candidate passes a load stage (rate recovery and leaf-pattern setup), a decode
+stage (SC tree walk, list selection, CRC pruning and traceback) and a report
+stage (result formatting). Two channel buffers and two leaf-type tables let the
+next candidate load while the current one decodes. Shared widths and types are
+in ``sop_pkg``. The constant tables taken from py3gpp are in
+``sop_tables_pkg``, which ``scripts/gen_tables.py`` writes.
+
+Units
+-----
+
+=============== ==============================================================
+Unit            Contents
+=============== ==============================================================
+``sop_host``    AXI4-Lite registers, descriptor queue, descriptor check, code
+                length and mode, job sequencer, ready queue, result queue and
+                formatter, interrupt, counters
+``sop_ratercv`` LLR stream port, rate recovery, two channel buffers
+``sop_pattern`` reliability ROMs, leaf-pattern setup, two leaf-type tables
+``sop_scu``     tree-walk schedule, 64 f/g elements, internal LLR banks, flop
+                levels, partial sums, read crossbar
+``sop_pathmem`` row-pointer table, survivor history, traceback
+``sop_select``  path metrics, order values, live mask, selection network
+``sop_crc``     running CRC syndrome per slot, CRC-leaf pruning, winner
+=============== ==============================================================
+
+Unit interfaces
+---------------
+
+The signal names below are those of ``sop_top``. Cycle *t* is the cycle in
+which a pulse is high, and "at the edge" means the rising edge that ends that
+cycle.
+
+Load stage
+~~~~~~~~~~
+
+The host offers one candidate at a time to the load stage. For an accepted
+descriptor it raises ``rx_cmd_valid`` (with ``rx_cmd_drop`` low) and
+``pat_cmd_valid`` with the same buffer index and ``load_job``. Each command is
+held until its own ready is seen. For a rejected descriptor with a nonzero E
+field only ``rx_cmd_valid`` is raised, with ``rx_cmd_drop`` high. A rejected
+descriptor with E equal to zero has no packet and no command. The host does
+not offer the next candidate until ``rx_done_valid`` (and, for an accepted
+descriptor, ``pat_done``) of the current one has been seen, so both units see
+candidates strictly in descriptor order.
+
+``sop_ratercv`` is ready for a command only when no packet is in progress. After
+a command it consumes LLR beats up to and including TLAST. For a drop command
+the beats are discarded. For a load it writes the channel buffer and pulses
+``rx_done_valid`` once every position below N has been written, so a decode may
+read the buffer in the next cycle. ``rx_done_len_err`` is high with the pulse
+when TLAST came on a beat other than beat ceil(E/8), in which case the buffer
+content is undefined. ``pat_done`` pulses when the leaf-type table of the
+command's buffer is complete, at most 100 cycles after the command was taken.
+
+The host never loads a buffer that is being decoded and never decodes a buffer
+that is being loaded.
+
+Channel buffer reads
+~~~~~~~~~~~~~~~~~~~~
+
+A channel buffer holds the N channel LLRs of a candidate in natural order
+(after sub-block deinterleaving) as 8-bit values saturated to [-127, 127].
+Position p below N/2 is lane p mod 8 of word p/8 of the lower half, and
+position p at or above N/2 is lane (p - N/2) mod 8 of word (p - N/2)/8 of the
+upper half. Lane i is bits [8i+7:8i]. A read with ``chan_rd_en`` in cycle t
+returns ``chan_rd_data_lo`` and ``chan_rd_data_hi``, the addressed word of each
+half, in cycle t+1.
+
+Decode start
+~~~~~~~~~~~~
+
+``dec_start`` pulses once per decoded candidate. ``dec_buf`` and ``dec_job``
+are valid in that cycle and held until the cycle after ``dec_done``. At the
+edge every decode unit initializes its per-candidate state:
+
+- ``sop_select``: every metric zero, only slot 0 live, order value of slot s
+  equal to s.
+- ``sop_crc``: every syndrome register to its initial value (see below).
+- ``sop_pathmem``: every row pointer R[l][v] to l, history row counter to zero.
+- ``sop_pattern``: leaf-type stream of ``dec_buf`` from leaf 0.
+- ``sop_scu``: schedule at the first operation of the tree.
+
+Leaf-type stream
+~~~~~~~~~~~~~~~~
+
+``leaf_type_valid`` and ``leaf_type_head`` give the type of the next leaf in
+decoding order, leaf 0 first. A pop in cycle t (only while valid) presents the
+next leaf's type in cycle t+1, so the stream sustains one leaf per cycle. The
+type of leaf 0 is valid at most four cycles after ``dec_start``. After the Nth
+pop the stream stays invalid until the next ``dec_start``, which restarts it at
+any time. A leaf type is frozen, payload with its bit index j, or CRC with its
+parity index m.
+
+Row pointers
+~~~~~~~~~~~~
+
+``row_ptr`` is the registered table R[l][v], the row that slot l reads for
+LLR level v (v from 0 to 8) and for partial-sum level v. A ``ptr_set_valid``
+pulse with ``ptr_set_level`` v sets R[l][v] to l for every slot at the edge.
+It is never high in the same cycle as ``surv_valid``. A survivor update copies
+R[s] = R[parent(s)] for every slot s at the edge.
+
+Leaf events
+~~~~~~~~~~~
+
+``sop_scu`` pulses ``leaf_valid`` once for each leaf, in order, with the leaf
+LLR of every slot in ``leaf_llr`` (8-bit, saturated) and the leaf's type in
+``leaf_type``. The hard decision of a leaf LLR is its sign bit.
+
+- Frozen leaf at t: ``sop_select`` charges |LLR| to the metric of every slot
+  whose leaf LLR is negative, at the edge, saturating at 4095.
+- CRC leaf at t: ``sop_crc`` raises ``kill_valid`` at t+1 with ``kill`` set for
+  every live slot whose hard decision differs from its predicted parity bit.
+  ``sop_select`` clears those live bits at the edge ending t+1. If no live slot
+  is left, ``sop_crc`` also raises ``early_stop`` at t+1.
+- Payload leaf at t: ``sop_select`` raises ``surv_valid`` for one cycle, no
+  later than t+3, with the parent slot and the bit of every new slot. At the
+  edge ``sop_select`` updates live, metric and order, ``sop_crc`` updates its
+  syndromes, ``sop_pathmem`` copies the pointer rows and writes one history
+  row, and ``sop_scu`` takes the new bits as each slot's last leaf bit.
+
+``sop_scu`` spaces the events so that every update is in place before the
+next leaf needs it: after a frozen leaf at t the next leaf comes at t+1 or
+later, after a CRC leaf at t+2 or later, and after a payload leaf at the
+``surv_valid`` cycle plus 2 or later. ``tree_done`` pulses once after the last
+leaf, no earlier than t+2 after a frozen or CRC leaf and no earlier than the
+``surv_valid`` cycle plus 1 after a payload leaf.
+
+``early_stop`` aborts the decode. ``sop_scu`` issues no leaf event and no
+``tree_done`` from the next cycle on, and ``sop_crc`` ignores later leaf
+events of that candidate.
+
+Syndromes and the outcome
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parity bit m (m from 0 to 23) is the mth CRC bit appended after the payload,
+as py3gpp's ``nrCRCEncode`` appends them. Bit m of ``CRC_COLUMN[d]`` is the
+change of parity bit m caused by a message bit d places before the end of the
+message, and ``CRC_ONES[K]`` is the parity of 24 leading ones followed by K
+zeros. The RNTI changes parity bit m (m from 8 to 23) by RNTI bit 23 - m.
+
+Each slot holds a 24-bit syndrome S. At ``dec_start`` it is ``CRC_ONES[K]``
+with the RNTI bits applied. At a payload leaf with index j a new slot takes
+its parent's S, XORed with ``CRC_COLUMN[K - 1 - j]`` when its bit is 1. At a
+CRC leaf with index m a live slot is killed when its hard decision differs
+from bit m of S, and bit m of S is then XORed with the hard decision. After
+``tree_done`` a live slot passes when S is zero. The winner is the passing
+slot with the smallest metric, and between equal metrics the smaller order
+value. ``sop_crc`` pulses ``outcome_valid`` once per decode with
+``outcome_status`` pass (with the winner's slot and metric), fail (no passing
+slot) or early stop.
+
+Traceback and decode done
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+History row r (r from 0 to K-1) is written at the rth payload leaf. It holds
+the parent slot and the bit of every slot, and a separate store holds the
+payload index j of the row. After a pass outcome ``sop_pathmem`` reads the rows
+from K-1 down to 0, starting at the winner slot, and sets bit j of the payload
+to the slot's bit before following its parent pointer. ``dec_done`` pulses once
+per decode with ``dec_status``, ``dec_metric`` and ``dec_payload`` (bit j is
+payload bit a_j). For fail and early stop the metric and payload are zero.

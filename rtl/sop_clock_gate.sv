@@ -1,0 +1,29 @@
+// gated clock for flop arrays written a row at a time
+module sop_clock_gate (
+    input  logic i_clk,
+    input  logic i_en,
+    input  logic i_test_en,
+    output logic o_clk
+);
+
+`ifdef SOP_ASAP7_MACROS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK(i_clk),
+      .ENA(i_en),
+      .SE (i_test_en),
+      .GCLK(o_clk)
+  );
+`else
+  logic en_latched;
+
+  // transparent while the clock is low, so the enable cannot glitch the high phase
+  always_latch begin
+    if (!i_clk) begin
+      en_latched = i_en | i_test_en;
+    end
+  end
+
+  assign o_clk = i_clk & en_latched;
+`endif
+
+endmodule
