@@ -1,0 +1,29 @@
+export DESIGN_NAME = sop_top
+export DESIGN_NICKNAME = soursop
+export PLATFORM = asap7
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/syn/sop_syn.f)
+export VERILOG_DEFINES = -DSOP_ASAP7_MACROS
+export SDC_FILE = $(SOP_ROOT)/syn/constraint.sdc
+
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL = 1
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
