@@ -105,7 +105,8 @@ def main():
         below = [n - 1, n - 3, n - 8, n - 9, rng.randint(low, n - 1)]
         above = [n, n + 1, n + 3, n + 8, n + 13, rng.randint(n + 1, min(2048, 8 * n))]
         for e in above:
-            realistic = n >= 256 or e <= 144
+            # below N = 256 the code length is only chosen for E up to 9N/8
+            realistic = n >= 256 or 8 * e <= 9 * n
             out.load(n_log, REPETITION, e, no_gaps=realistic and e % 2 == 1, timed=realistic and e % 2 == 1)
         for e in below:
             for mode in (PUNCTURING, SHORTENING):

@@ -1,5 +1,3 @@
-`timescale 1ns / 1ps
-
 module tb_sop_ratercv;
   import sop_pkg::*;
 
