@@ -21,3 +21,4 @@ if ! "$build/obj/tb_sop_ratercv" +vectors="$build/vectors.txt" | tee "$build/sim
   grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/sim.log" || echo "0 passed, 1 failed"
   exit 1
 fi
+grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/sim.log" | tail -n 1
