@@ -19,10 +19,10 @@ module sop_scu
     input  leaf_type_t i_leaf_type,
     output logic       o_leaf_type_pop,
 
-    input  row_ptr_t           i_row_ptr,
-    output logic               o_ptr_set_valid,
-    output logic [N_LOG_W-1:0] o_ptr_set_level,
-    input  logic [      L-1:0] i_live,
+    input  row_ptr_t               i_row_ptr,
+    output logic                   o_ptr_set_valid,
+    output logic     [N_LOG_W-1:0] o_ptr_set_level,
+    input  logic     [      L-1:0] i_live,
 
     output logic       o_leaf_valid,
     output llr_vec_t   o_leaf_llr,
@@ -33,5 +33,382 @@ module sop_scu
 
     output logic o_tree_done
 );
+
+  localparam int WORD_BITS = 3;
+  localparam int FIRST_BANK_LEVEL = 4;
+  localparam int BUBBLE_LEVEL = 5;
+  localparam int TAIL_W = 2;
+  // a frozen or crc last leaf at issue cycle t ends the tree at t + 4
+  localparam logic [TAIL_W-1:0] TAIL_CYCLES = 2'd2;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_SURV,
+    ST_TAIL,
+    ST_TAIL_SURV
+  } state_e;
+
+  typedef logic [LANES-1:0][LLR_W-1:0] word_t;
+
+  // issue stage
+  state_e state_r;
+  state_e state_nxt;
+  logic [N_LOG_W-1:0] n_log_r;
+  logic [N_LOG_W-1:0] n_log_nxt;
+  logic [BUF_W-1:0] buf_r;
+  logic [BUF_W-1:0] buf_nxt;
+  logic [N_LOG_W-1:0] level_r;
+  logic [N_LOG_W-1:0] level_nxt;
+  logic g_op_r;
+  logic g_op_nxt;
+  logic [CHAN_ADDR_W-1:0] word_r;
+  logic [CHAN_ADDR_W-1:0] word_nxt;
+  logic [LEAF_W-1:0] leaf_r;
+  logic [LEAF_W-1:0] leaf_nxt;
+  logic hold_r;
+  logic hold_nxt;
+  logic [TAIL_W-1:0] tail_r;
+  logic [TAIL_W-1:0] tail_nxt;
+
+  logic issue;
+  logic op_end;
+  logic leaf_op;
+  logic last_leaf;
+  logic [CHAN_ADDR_W-1:0] last_word;
+  logic [LEAF_W-1:0] next_leaf;
+  logic [N_LOG_W-1:0] next_g_level;
+  logic [N_LOG_W-1:0] dest_level;
+  logic [BANK_ADDR_W-1:0] rd_addr;
+  logic [BANK_ADDR_W-1:0] wr_addr;
+  logic wr_hi;
+
+  // compute stage
+  logic cmp_valid_r;
+  logic cmp_valid_nxt;
+  logic [N_LOG_W-1:0] cmp_level_r;
+  logic cmp_g_op_r;
+  logic [CHAN_ADDR_W-1:0] cmp_word_r;
+  logic cmp_chan_r;
+  logic cmp_leaf_r;
+  leaf_type_t cmp_type_r;
+  logic cmp_wr_hi_r;
+  logic [BANK_ADDR_W-1:0] cmp_wr_addr_r;
+
+  logic [L-1:0] u_last_r;
+  logic [L-1:0] u_last_nxt;
+  logic [L-1:0][WORD_W-1:0] src_lo;
+  logic [L-1:0][WORD_W-1:0] src_hi;
+  logic [L-1:0][LANES-1:0] beta;
+  word_t pe_out[L];
+  logic [L-1:0][WORD_W-1:0] wr_data;
+  logic [N_LOG_W-1:0] cmp_dest_level;
+
+  // leaf stage
+  logic leaf_valid_r;
+  logic leaf_valid_nxt;
+  llr_vec_t leaf_llr_r;
+  leaf_type_t leaf_type_r;
+  logic tree_done_r;
+  logic tree_done_nxt;
+
+  function automatic logic [N_LOG_W-1:0] trailing_zeros(logic [LEAF_W-1:0] value);
+    logic [N_LOG_W-1:0] count;
+    count = N_LOG_W'(LEAF_W);
+    for (int b = LEAF_W - 1; b >= 0; b--) begin
+      if (value[b]) begin
+        count = N_LOG_W'(b);
+      end
+    end
+    return count;
+  endfunction
+
+  // words of a level half start at 2^(level-4) - 1 in every bank
+  function automatic logic [BANK_ADDR_W-1:0] bank_base(logic [N_LOG_W-1:0] level);
+    return BANK_ADDR_W'((1 << (int'(level) - FIRST_BANK_LEVEL)) - 1);
+  endfunction
+
+  // issue decode
+  always_comb begin
+    if (level_r <= N_LOG_W'(FIRST_BANK_LEVEL)) begin
+      last_word = '0;
+    end else begin
+      last_word = CHAN_ADDR_W'((1 << (int'(level_r) - FIRST_BANK_LEVEL)) - 1);
+    end
+  end
+
+  assign leaf_op = (level_r == N_LOG_W'(1));
+  assign op_end = (word_r == last_word);
+  assign next_leaf = leaf_r + LEAF_W'(1);
+  assign last_leaf = (next_leaf == LEAF_W'(1 << n_log_r));
+  assign next_g_level = trailing_zeros(next_leaf) + N_LOG_W'(1);
+  assign dest_level = level_r - N_LOG_W'(1);
+
+  always_comb begin
+    issue = 1'b0;
+    if (state_r == ST_RUN && !hold_r) begin
+      issue = 1'b1;
+    end
+    if (state_r == ST_SURV && i_surv_valid) begin
+      issue = 1'b1;
+    end
+    if (leaf_op && !i_leaf_type_valid) begin
+      issue = 1'b0;
+    end
+    if (i_abort) begin
+      issue = 1'b0;
+    end
+  end
+
+  // bank addresses
+  assign rd_addr = (level_r >= N_LOG_W'(FIRST_BANK_LEVEL)) ? bank_base(
+      level_r
+  ) + BANK_ADDR_W'(word_r) : '0;
+
+  always_comb begin
+    wr_hi   = 1'b0;
+    wr_addr = '0;
+    if (dest_level >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
+      wr_hi = word_r[WORD_BITS'(dest_level-N_LOG_W'(FIRST_BANK_LEVEL))];
+      wr_addr = bank_base(dest_level) +
+          (BANK_ADDR_W'(word_r) & (BANK_ADDR_W'(bank_base(dest_level))));
+    end
+  end
+
+  // schedule walk
+  always_comb begin
+    state_nxt = state_r;
+    n_log_nxt = n_log_r;
+    buf_nxt = buf_r;
+    level_nxt = level_r;
+    g_op_nxt = g_op_r;
+    word_nxt = word_r;
+    leaf_nxt = leaf_r;
+    hold_nxt = 1'b0;
+    tail_nxt = tail_r;
+    tree_done_nxt = 1'b0;
+
+    if (state_r == ST_SURV && i_surv_valid) begin
+      state_nxt = ST_RUN;
+    end
+
+    if (issue && !op_end) begin
+      word_nxt = word_r + CHAN_ADDR_W'(1);
+    end else if (issue && !leaf_op) begin
+      level_nxt = dest_level;
+      g_op_nxt  = 1'b0;
+      word_nxt  = '0;
+      // the level below is still being written when the next op would read it
+      hold_nxt  = (level_r == N_LOG_W'(BUBBLE_LEVEL));
+    end else if (issue) begin
+      level_nxt = next_g_level;
+      g_op_nxt  = 1'b1;
+      word_nxt  = '0;
+      leaf_nxt  = next_leaf;
+      unique case (i_leaf_type.kind)
+        LEAF_PAYLOAD: state_nxt = last_leaf ? ST_TAIL_SURV : ST_SURV;
+        LEAF_CRC: begin
+          state_nxt = last_leaf ? ST_TAIL : ST_RUN;
+          hold_nxt  = 1'b1;
+        end
+        default: state_nxt = last_leaf ? ST_TAIL : ST_RUN;
+      endcase
+      tail_nxt = TAIL_CYCLES;
+    end
+
+    if (state_r == ST_TAIL) begin
+      tail_nxt = tail_r - TAIL_W'(1);
+      if (tail_r == '0) begin
+        state_nxt = ST_IDLE;
+        tree_done_nxt = 1'b1;
+      end
+    end
+    if (state_r == ST_TAIL_SURV && i_surv_valid) begin
+      state_nxt = ST_IDLE;
+      tree_done_nxt = 1'b1;
+    end
+
+    if (i_abort) begin
+      state_nxt = ST_IDLE;
+      tree_done_nxt = 1'b0;
+    end
+
+    if (i_dec_start) begin
+      state_nxt = ST_RUN;
+      n_log_nxt = i_dec_n_log;
+      buf_nxt = i_dec_buf;
+      level_nxt = i_dec_n_log;
+      g_op_nxt = 1'b0;
+      word_nxt = '0;
+      leaf_nxt = '0;
+      hold_nxt = 1'b0;
+      tree_done_nxt = 1'b0;
+    end
+  end
+
+  assign cmp_valid_nxt = issue && !i_dec_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      n_log_r <= N_LOG_W'(N_LOG_MIN);
+      buf_r <= '0;
+      level_r <= '0;
+      g_op_r <= 1'b0;
+      word_r <= '0;
+      leaf_r <= '0;
+      hold_r <= 1'b0;
+      tail_r <= '0;
+      cmp_valid_r <= 1'b0;
+      leaf_valid_r <= 1'b0;
+      tree_done_r <= 1'b0;
+      u_last_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      n_log_r <= n_log_nxt;
+      buf_r <= buf_nxt;
+      level_r <= level_nxt;
+      g_op_r <= g_op_nxt;
+      word_r <= word_nxt;
+      leaf_r <= leaf_nxt;
+      hold_r <= hold_nxt;
+      tail_r <= tail_nxt;
+      cmp_valid_r <= cmp_valid_nxt;
+      leaf_valid_r <= leaf_valid_nxt;
+      tree_done_r <= tree_done_nxt;
+      u_last_r <= u_last_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      cmp_level_r <= level_r;
+      cmp_g_op_r <= g_op_r;
+      cmp_word_r <= word_r;
+      cmp_chan_r <= (level_r == n_log_r);
+      cmp_leaf_r <= leaf_op;
+      cmp_type_r <= i_leaf_type;
+      cmp_wr_hi_r <= wr_hi;
+      cmp_wr_addr_r <= wr_addr;
+    end
+  end
+
+  // channel and bank reads
+  assign o_chan_rd_en = issue && (level_r == n_log_r);
+  assign o_chan_rd_buf = buf_r;
+  assign o_chan_rd_addr = word_r;
+  assign o_leaf_type_pop = issue && leaf_op;
+
+  sop_scu_llrmem u_llrmem (
+      .i_clk      (i_clk),
+      .i_rd_en    (issue && level_r >= N_LOG_W'(FIRST_BANK_LEVEL) && level_r != n_log_r),
+      .i_rd_addr  (rd_addr),
+      .i_src_chan (cmp_chan_r),
+      .i_src_level(cmp_level_r),
+      .i_chan_lo  (i_chan_rd_data_lo),
+      .i_chan_hi  (i_chan_rd_data_hi),
+      .i_row_ptr  (i_row_ptr),
+      .o_src_lo   (src_lo),
+      .o_src_hi   (src_hi),
+      .i_wr_en    (cmp_valid_r),
+      .i_wr_level (cmp_dest_level),
+      .i_wr_hi    (cmp_wr_hi_r),
+      .i_wr_addr  (cmp_wr_addr_r),
+      .i_wr_data  (wr_data)
+  );
+
+  assign cmp_dest_level = cmp_level_r - N_LOG_W'(1);
+
+  sop_scu_psum u_psum (
+      .i_clk    (i_clk),
+      .i_valid  (cmp_valid_r && cmp_g_op_r),
+      .i_level  (cmp_dest_level),
+      .i_word   (cmp_word_r),
+      .i_row_ptr(i_row_ptr),
+      .i_u_last (u_last_r),
+      .o_beta   (beta)
+  );
+
+  // f/g elements, eight per slot
+  for (genvar l = 0; l < L; l++) begin : g_slot
+    for (genvar k = 0; k < LANES; k++) begin : g_lane
+      sop_scu_pe u_pe (
+          .i_a  (src_lo[l][k*LLR_W+:LLR_W]),
+          .i_b  (src_hi[l][k*LLR_W+:LLR_W]),
+          .i_g  (cmp_g_op_r),
+          .i_u  (beta[l][k]),
+          .o_llr(pe_out[l][k])
+      );
+    end
+    assign wr_data[l] = pe_out[l];
+  end
+
+  // pointers of the written level become self before anything reads it
+  assign o_ptr_set_valid = cmp_valid_r && (cmp_word_r == '0);
+  assign o_ptr_set_level = cmp_dest_level;
+
+  // leaf events and last leaf bits
+  assign leaf_valid_nxt  = cmp_valid_r && cmp_leaf_r && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (cmp_valid_r && cmp_leaf_r) begin
+      for (int l = 0; l < L; l++) begin
+        leaf_llr_r[l] <= pe_out[l][0];
+      end
+      leaf_type_r <= cmp_type_r;
+    end
+  end
+
+  always_comb begin
+    u_last_nxt = u_last_r;
+    if (cmp_valid_r && cmp_leaf_r) begin
+      for (int l = 0; l < L; l++) begin
+        u_last_nxt[l] = (cmp_type_r.kind != LEAF_FROZEN) && pe_out[l][0][LLR_W-1];
+      end
+    end
+    if (i_surv_valid) begin
+      u_last_nxt = i_surv_bit;
+    end
+    if (i_dec_start) begin
+      u_last_nxt = '0;
+    end
+  end
+
+  assign o_leaf_valid = leaf_valid_r;
+  assign o_leaf_llr   = leaf_llr_r;
+  assign o_leaf_type  = leaf_type_r;
+  assign o_tree_done  = tree_done_r;
+
+`ifndef SYNTHESIS
+  // a row written in the previous cycle is read by no other live slot from then on
+  for (genvar a = 0; a < L; a++) begin : g_owner
+    for (genvar b = 0; b < L; b++) begin : g_reader
+      if (a != b) begin : g_other
+        a_ownership :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+            cmp_valid_r
+        ) && i_live[b] |-> i_row_ptr[b][$past(
+            cmp_dest_level
+        )] != SLOT_W'(a));
+      end
+    end
+  end
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_leaf_type_pop |-> i_leaf_type_valid);
+  a_ptr_set_not_surv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ptr_set_valid && i_surv_valid));
+  a_surv_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_surv_valid |-> state_r == ST_SURV || state_r == ST_TAIL_SURV || i_abort);
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_RUN || state_r == ST_SURV) && !i_dec_start |-> level_r >= N_LOG_W'(1) && level_r <= n_log_r);
+  a_n_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_start |-> i_dec_n_log >= N_LOG_W'(N_LOG_MIN) && i_dec_n_log <= N_LOG_W'(N_LOG_MAX));
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_leaf_valid && o_tree_done));
+`endif
 
 endmodule

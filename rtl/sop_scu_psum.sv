@@ -1,0 +1,173 @@
+module sop_scu_psum
+  import sop_pkg::*;
+(
+    input logic i_clk,
+
+    input logic                       i_valid,
+    input logic     [    N_LOG_W-1:0] i_level,
+    input logic     [CHAN_ADDR_W-1:0] i_word,
+    input row_ptr_t                   i_row_ptr,
+    input logic     [          L-1:0] i_u_last,
+
+    output logic [L-1:0][LANES-1:0] o_beta
+);
+
+  localparam int LANE_BITS = 3;
+  localparam int STORED_LEVELS = N_LOG_MAX - 1;
+  localparam int FIRST_BYTE_LEVEL = LANE_BITS;
+  localparam int BYTES = (1 << (STORED_LEVELS - FIRST_BYTE_LEVEL)) - 1;
+  localparam int BYTE_W = $clog2(BYTES);
+
+  logic beta0_r[L];
+  logic [1:0] beta1_r[L];
+  logic [3:0] beta2_r[L];
+  logic [L-1:0][LANES-1:0] beta_byte[BYTES];
+  logic [LANES-1:0] row_byte[L][STORED_LEVELS];
+  logic [LANES-1:0] slot_byte[L][STORED_LEVELS];
+  logic slot_beta0[L];
+  logic [1:0] slot_beta1[L];
+  logic [3:0] slot_beta2[L];
+  logic [STORED_LEVELS-1:0] level_below;
+  logic [BYTE_W-1:0] wr_byte;
+  logic [FIRST_BYTE_LEVEL-1:0] small_en;
+  logic [FIRST_BYTE_LEVEL-1:0] small_clk;
+
+  // byte of level j used by word c is byte c mod 2^(j-3) of that level
+  function automatic logic [BYTE_W-1:0] byte_index(int level, logic [CHAN_ADDR_W-1:0] word);
+    int span;
+    span = 1 << (level - FIRST_BYTE_LEVEL);
+    return BYTE_W'(span - 1) + BYTE_W'(int'(word) & (span - 1));
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < STORED_LEVELS; j++) begin
+      level_below[j] = (N_LOG_W'(j) < i_level);
+    end
+  end
+
+  // word select inside every row, then the row crossbar per slot
+  always_comb begin
+    for (int r = 0; r < L; r++) begin
+      for (int j = 0; j < STORED_LEVELS; j++) begin
+        row_byte[r][j] = '0;
+        if (j >= FIRST_BYTE_LEVEL) begin
+          row_byte[r][j] = beta_byte[byte_index(j, i_word)][r];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      slot_beta0[l] = 1'b0;
+      slot_beta1[l] = '0;
+      slot_beta2[l] = '0;
+      for (int j = 0; j < STORED_LEVELS; j++) begin
+        slot_byte[l][j] = '0;
+      end
+      for (int r = 0; r < L; r++) begin
+        slot_beta0[l] = slot_beta0[l] | (beta0_r[r] & (i_row_ptr[l][0] == SLOT_W'(r)));
+        slot_beta1[l] = slot_beta1[l] | (beta1_r[r] & {2{i_row_ptr[l][1] == SLOT_W'(r)}});
+        slot_beta2[l] = slot_beta2[l] | (beta2_r[r] & {4{i_row_ptr[l][2] == SLOT_W'(r)}});
+        for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
+          slot_byte[l][j] = slot_byte[l][j] |
+              (row_byte[r][j] & {LANES{i_row_ptr[l][j] == SLOT_W'(r)}});
+        end
+      end
+    end
+  end
+
+  // bit x = 8c + k takes every stored left level j below the current one with bit j of x clear
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int k = 0; k < LANES; k++) begin
+        o_beta[l][k] = i_u_last[l];
+        if (level_below[0] && !k[0]) begin
+          o_beta[l][k] = o_beta[l][k] ^ slot_beta0[l];
+        end
+        if (level_below[1] && !k[1]) begin
+          o_beta[l][k] = o_beta[l][k] ^ slot_beta1[l][k%2];
+        end
+        if (level_below[2] && !k[2]) begin
+          o_beta[l][k] = o_beta[l][k] ^ slot_beta2[l][k%4];
+        end
+        for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
+          if (level_below[j] && !i_word[j-FIRST_BYTE_LEVEL]) begin
+            o_beta[l][k] = o_beta[l][k] ^ slot_byte[l][j][k];
+          end
+        end
+      end
+    end
+  end
+
+  // every slot stores its own new left level in its own row
+  always_comb begin
+    wr_byte = '0;
+    for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
+      if (i_level == N_LOG_W'(j)) begin
+        wr_byte = byte_index(j, i_word);
+      end
+    end
+  end
+
+  // every row is written in the same cycle, and one gate per level or byte serves all rows
+  assign small_en[0] = i_valid && i_level == N_LOG_W'(0);
+  assign small_en[1] = i_valid && i_level == N_LOG_W'(1);
+  assign small_en[2] = i_valid && i_level == N_LOG_W'(2);
+
+  for (genvar j = 0; j < FIRST_BYTE_LEVEL; j++) begin : g_small_gate
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (small_en[j]),
+        .i_test_en(1'b0),
+        .o_clk    (small_clk[j])
+    );
+  end
+
+  always_ff @(posedge small_clk[0]) begin
+    for (int r = 0; r < L; r++) begin
+      beta0_r[r] <= o_beta[r][0];
+    end
+  end
+
+  always_ff @(posedge small_clk[1]) begin
+    for (int r = 0; r < L; r++) begin
+      beta1_r[r] <= o_beta[r][1:0];
+    end
+  end
+
+  always_ff @(posedge small_clk[2]) begin
+    for (int r = 0; r < L; r++) begin
+      beta2_r[r] <= o_beta[r][3:0];
+    end
+  end
+
+  for (genvar b = 0; b < BYTES; b++) begin : g_byte
+    logic byte_en;
+    logic byte_clk;
+    logic [L-1:0][LANES-1:0] byte_r;
+
+    assign byte_en = i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
+        && i_level < N_LOG_W'(STORED_LEVELS) && wr_byte == BYTE_W'(b);
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (byte_en),
+        .i_test_en(1'b0),
+        .o_clk    (byte_clk)
+    );
+
+    always_ff @(posedge byte_clk) begin
+      byte_r <= o_beta;
+    end
+
+    assign beta_byte[b] = byte_r;
+  end
+
+`ifndef SYNTHESIS
+  a_word_in_level :
+  assert property (@(posedge i_clk) i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
+      |-> int'(i_word) < (1 << (int'(i_level) - FIRST_BYTE_LEVEL)));
+`endif
+
+endmodule
