@@ -318,13 +318,14 @@ def _decode(channel, k, e, rnti, fixed, trace):
     # final check and winner
     passing = [p for p in range(len(order)) if syndrome[p] == 0]
     if not passing:
-        result = dict(status=STATUS_FAIL, metric=0, payload=[0] * k)
+        result = dict(status=STATUS_FAIL, metric=0, payload=[0] * k, passing=[])
     else:
         winner = min(passing, key=lambda p: (metric[p], order[p]))
         result = dict(
             status=STATUS_PASS,
             metric=metric[winner],
             payload=[int(x) for x in payload[winner]],
+            passing=sorted((metric[p], order[p]) for p in passing),
         )
     if trace:
         result["trace"] = events
