@@ -1,0 +1,2 @@
+dv/tb/sop_tb_pkg.sv
+dv/tb/sop_tb_top.sv
