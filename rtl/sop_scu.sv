@@ -109,6 +109,7 @@ module sop_scu
   logic leaf_valid_nxt;
   llr_vec_t leaf_llr_r;
   leaf_type_t leaf_type_r;
+  llr_vec_t leaf_twos;
   logic tree_done_r;
   logic tree_done_nxt;
 
@@ -347,13 +348,20 @@ module sop_scu
   assign o_ptr_set_valid = cmp_valid_r && (cmp_word_r == '0);
   assign o_ptr_set_level = cmp_dest_level;
 
-  // leaf events and last leaf bits
-  assign leaf_valid_nxt  = cmp_valid_r && cmp_leaf_r && !i_abort;
+  // leaf events and last leaf bits, a negative zero leaves as zero
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      leaf_twos[l] = pe_out[l][0][LLR_W-1] ? -{1'b0, pe_out[l][0][LLR_W-2:0]}
+                                           : {1'b0, pe_out[l][0][LLR_W-2:0]};
+    end
+  end
+
+  assign leaf_valid_nxt = cmp_valid_r && cmp_leaf_r && !i_abort;
 
   always_ff @(posedge i_clk) begin
     if (cmp_valid_r && cmp_leaf_r) begin
       for (int l = 0; l < L; l++) begin
-        leaf_llr_r[l] <= pe_out[l][0];
+        leaf_llr_r[l] <= leaf_twos[l];
       end
       leaf_type_r <= cmp_type_r;
     end
@@ -363,7 +371,7 @@ module sop_scu
     u_last_nxt = u_last_r;
     if (cmp_valid_r && cmp_leaf_r) begin
       for (int l = 0; l < L; l++) begin
-        u_last_nxt[l] = (cmp_type_r.kind != LEAF_FROZEN) && pe_out[l][0][LLR_W-1];
+        u_last_nxt[l] = (cmp_type_r.kind != LEAF_FROZEN) && leaf_twos[l][LLR_W-1];
       end
     end
     if (i_surv_valid) begin

@@ -41,6 +41,14 @@ module sop_scu_llrmem
   logic [L-1:0][L-1:0] row_sel;
   word_t xbar_lo[L];
   word_t xbar_hi[L];
+  word_t chan_lo;
+  word_t chan_hi;
+
+  function automatic logic [LLR_W-1:0] to_sign_magnitude(logic [LLR_W-1:0] value);
+    logic [LLR_W-2:0] magnitude;
+    magnitude = value[LLR_W-1] ? (LLR_W - 1)'(-value) : value[LLR_W-2:0];
+    return {value[LLR_W-1], magnitude};
+  endfunction
 
   assign bank_wr = i_wr_en && (i_wr_level >= N_LOG_W'(FIRST_BANK_LEVEL));
 
@@ -150,11 +158,19 @@ module sop_scu_llrmem
     end
   end
 
+  // channel llrs are two's complement and every internal level is sign-magnitude
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      chan_lo[k] = to_sign_magnitude(i_chan_lo[k*LLR_W+:LLR_W]);
+      chan_hi[k] = to_sign_magnitude(i_chan_hi[k*LLR_W+:LLR_W]);
+    end
+  end
+
   // the channel buffer is shared by every slot
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      o_src_lo[l] = i_src_chan ? i_chan_lo : xbar_lo[l];
-      o_src_hi[l] = i_src_chan ? i_chan_hi : xbar_hi[l];
+      o_src_lo[l] = i_src_chan ? chan_lo : xbar_lo[l];
+      o_src_hi[l] = i_src_chan ? chan_hi : xbar_hi[l];
     end
   end
 

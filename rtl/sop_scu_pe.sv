@@ -9,42 +9,38 @@ module sop_scu_pe
 );
 
   localparam int MAG_W = LLR_W - 1;
-  localparam int SUM_W = LLR_W + 1;
-  localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(LLR_MAX);
-  localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_W'(LLR_MAX);
+  localparam int SUM_W = LLR_W;
+  localparam logic [MAG_W-1:0] MAG_MAX = MAG_W'(LLR_MAX);
 
+  logic sign_a;
+  logic sign_b;
   logic [MAG_W-1:0] mag_a;
   logic [MAG_W-1:0] mag_b;
-  logic [MAG_W-1:0] mag_min;
-  logic sign_f;
-  logic [LLR_W-1:0] f_llr;
-  logic signed [SUM_W-1:0] a_wide;
-  logic signed [SUM_W-1:0] b_wide;
-  logic signed [SUM_W-1:0] sum;
-  logic [LLR_W-1:0] g_llr;
+  logic a_smaller;
+  logic [MAG_W-1:0] mag_large;
+  logic [MAG_W-1:0] mag_small;
+  logic same_sign;
+  logic [SUM_W-1:0] mag_sum;
+  logic [MAG_W-1:0] g_mag;
+  logic g_sign;
 
-  // min-sum f, inputs never reach -128 and their magnitude fits MAG_W bits
-  assign mag_a = i_a[LLR_W-1] ? MAG_W'(-i_a) : i_a[MAG_W-1:0];
-  assign mag_b = i_b[LLR_W-1] ? MAG_W'(-i_b) : i_b[MAG_W-1:0];
-  assign mag_min = (mag_a < mag_b) ? mag_a : mag_b;
-  assign sign_f = i_a[LLR_W-1] ^ i_b[LLR_W-1];
-  assign f_llr = sign_f ? -{1'b0, mag_min} : {1'b0, mag_min};
+  // operands are sign-magnitude, and the sign of a is flipped for g with u = 1
+  assign sign_a = i_a[LLR_W-1] ^ (i_g && i_u);
+  assign sign_b = i_b[LLR_W-1];
+  assign mag_a = i_a[MAG_W-1:0];
+  assign mag_b = i_b[MAG_W-1:0];
 
-  // g with saturation
-  assign a_wide = SUM_W'(signed'(i_a));
-  assign b_wide = SUM_W'(signed'(i_b));
-  assign sum = i_u ? b_wide - a_wide : b_wide + a_wide;
+  assign a_smaller = mag_a < mag_b;
+  assign mag_large = a_smaller ? mag_b : mag_a;
+  assign mag_small = a_smaller ? mag_a : mag_b;
 
-  always_comb begin
-    if (sum > SUM_MAX) begin
-      g_llr = LLR_W'(SUM_MAX);
-    end else if (sum < SUM_MIN) begin
-      g_llr = LLR_W'(SUM_MIN);
-    end else begin
-      g_llr = LLR_W'(sum);
-    end
-  end
+  // g adds magnitudes of equal signs and subtracts the smaller one otherwise
+  assign same_sign = sign_a == sign_b;
+  assign mag_sum = same_sign ? {1'b0, mag_large} + {1'b0, mag_small}
+                             : {1'b0, mag_large} - {1'b0, mag_small};
+  assign g_mag = mag_sum[SUM_W-1] ? MAG_MAX : mag_sum[MAG_W-1:0];
+  assign g_sign = a_smaller ? sign_b : sign_a;
 
-  assign o_llr = i_g ? g_llr : f_llr;
+  assign o_llr = i_g ? {g_sign, g_mag} : {sign_a ^ sign_b, mag_small};
 
 endmodule
