@@ -415,6 +415,14 @@ module sop_scu
   a_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dec_start |-> i_dec_n_log >= N_LOG_W'(N_LOG_MIN) && i_dec_n_log <= N_LOG_W'(N_LOG_MAX));
+  a_crc_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_leaf_valid && o_leaf_type.kind == LEAF_CRC |=> !o_leaf_valid);
+  a_payload_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_leaf_valid && o_leaf_type.kind == LEAF_PAYLOAD |=> !o_leaf_valid);
+  a_done_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_leaf_valid |=> !o_tree_done);
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_leaf_valid && o_tree_done));
 `endif

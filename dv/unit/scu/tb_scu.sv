@@ -285,6 +285,38 @@ module tb_scu;
              done_seen ? exp_cycles : -1);
   endtask
 
+  // a decode cut by reset leaves no event behind, and the next case starts clean
+  task automatic reset_in_decode(output bit passed);
+    errors = 0;
+    @(negedge clk);
+    dec_start = 1'b1;
+    dec_n_log = N_LOG_W'(n_log);
+    dec_buf   = BUF_W'(n_log % 2);
+    @(posedge clk);
+    start_cycle = cycle;
+    types_on = 1'b1;
+    type_ptr = 0;
+    type_wait = TYPE_DELAY;
+    surv_due = -1;
+    crc_due = -1;
+    @(negedge clk);
+    dec_start = 1'b0;
+    repeat (size) @(negedge clk);
+    rst_n = 1'b0;
+    types_on = 1'b0;
+    surv_due = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (ABORT_WATCH) begin
+      @(negedge clk);
+      if (leaf_valid || tree_done || chan_rd_en || leaf_type_pop || ptr_set_valid) begin
+        fail("activity after reset");
+      end
+    end
+    passed = (errors == 0);
+    $display("%s reset during a decode", passed ? "PASS" : "FAIL");
+  endtask
+
   initial begin
     string vec_dir;
     string name;
@@ -318,6 +350,11 @@ module tb_scu;
         list, "%s", name
     ) == 1) begin
       load_case({vec_dir, "/", name});
+      if (passed_count + failed_count == 1) begin
+        reset_in_decode(passed);
+        if (passed) passed_count++;
+        else failed_count++;
+      end
       run_case(name, passed);
       if (passed) passed_count++;
       else failed_count++;
