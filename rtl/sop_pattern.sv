@@ -21,7 +21,7 @@ module sop_pattern
   logic                            done;
   logic            [    BUF_W-1:0] done_buf;
   pattern_params_t                 setup_params;
-  pattern_params_t                 params_r     [NUM_BUFS];
+  pattern_params_t                 params       [NUM_BUFS];
   logic            [    BUF_W-1:0] stream_buf;
   logic                            setup_busy_r;
   logic            [    BUF_W-1:0] setup_buf_r;
@@ -49,11 +49,23 @@ module sop_pattern
       .o_wr_data  (wr_data)
   );
 
-  // per-buffer parameters, kept until the next setup of the buffer
-  always_ff @(posedge i_clk) begin
-    if (done) begin
-      params_r[done_buf] <= setup_params;
+  // per-buffer parameters, one clock gate per buffer
+  for (genvar buffer = 0; buffer < NUM_BUFS; buffer++) begin : g_params
+    logic            params_clk;
+    pattern_params_t params_r;
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (done && done_buf == BUF_W'(buffer)),
+        .i_test_en(1'b0),
+        .o_clk    (params_clk)
+    );
+
+    always_ff @(posedge params_clk) begin
+      params_r <= setup_params;
     end
+
+    assign params[buffer] = params_r;
   end
 
   sop_ram_1r1w #(
@@ -76,7 +88,7 @@ module sop_pattern
       .i_dec_start      (i_dec_start),
       .i_dec_buf        (i_dec_buf),
       .o_buf            (stream_buf),
-      .i_params         (params_r[stream_buf]),
+      .i_params         (params[stream_buf]),
       .o_rd_en          (rd_en),
       .o_rd_addr        (rd_addr),
       .i_rd_data        (rd_data),

@@ -5,6 +5,12 @@ package sop_pattern_pkg;
   localparam int RANK_W = LEAF_W;
   localparam int BOUND_W = LEAF_W + 1;
 
+  // sub-block interleaver: 32 blocks of N/32 positions
+  localparam int BLOCKS = 32;
+  localparam int BLOCK_W = 5;
+  localparam int OFFSET_W = 4;
+  localparam int SHIFT_W = 3;
+
   // eight entries per cycle through both setup tables
   localparam int GROUP = 8;
   localparam int GROUP_W = 3;
@@ -24,30 +30,32 @@ package sop_pattern_pkg;
     SETUP_RUN  = 2'd2
   } setup_state_e;
 
-  // where the pi word read in the previous cycle goes
+  // pi word read in the previous cycle
   typedef enum logic [1:0] {
-    FETCH_NONE = 2'd0,
-    FETCH_CUR  = 2'd1,
-    FETCH_NEXT = 2'd2
+    FETCH_NONE  = 2'd0,
+    FETCH_FIRST = 2'd1,
+    FETCH_NEXT  = 2'd2
   } fetch_e;
 
   // per-buffer state kept from setup for the decode stream
   typedef struct packed {
-    logic [N_LOG_W-1:0] n_log;
-    logic [K_W-1:0]     k;
-    logic [BOUND_W-1:0] jinv_min;
-    logic [BOUND_W-1:0] jinv_limit;
-    logic [BOUND_W-1:0] u_min;
-    logic [RANK_W-1:0]  rank_min;
+    logic [N_LOG_W-1:0]  n_log;
+    logic [K_W-1:0]      k;
+    logic [BLOCKS-1:0]   block_full;
+    logic [BLOCK_W-1:0]  edge_block;
+    logic [OFFSET_W-1:0] edge_offset;
+    logic                edge_keep_high;
+    logic [BOUND_W-1:0]  u_min;
+    logic [RANK_W-1:0]   rank_min;
   } pattern_params_t;
 
   // inverse of the sub-block interleaver pattern
-  typedef logic [31:0][4:0] block_table_t;
+  typedef logic [BLOCKS-1:0][BLOCK_W-1:0] block_table_t;
 
   function automatic block_table_t subblock_inverse();
     block_table_t table_out;
-    for (int i = 0; i < 32; i++) begin
-      table_out[sop_tables_pkg::SUBBLOCK_PERM[i]] = 5'(i);
+    for (int i = 0; i < BLOCKS; i++) begin
+      table_out[sop_tables_pkg::SUBBLOCK_PERM[i]] = BLOCK_W'(i);
     end
     return table_out;
   endfunction

@@ -33,6 +33,7 @@ module sop_pattern_setup
   logic                                      done_r;
   logic                                      done_nxt;
   logic                                      accept;
+  logic                                      job_clk;
   logic         [    BUF_W-1:0]              buf_r;
   logic         [  N_LOG_W-1:0]              n_log_r;
   rm_mode_e                                  mode_r;
@@ -45,10 +46,15 @@ module sop_pattern_setup
   logic         [  ARITH_W-1:0]              nine_n;
   logic         [  BOUND_W-1:0]              extra_high;
   logic         [  BOUND_W-1:0]              extra_low;
-  logic         [  BOUND_W-1:0]              jinv_min_r;
-  logic         [  BOUND_W-1:0]              jinv_min_nxt;
-  logic         [  BOUND_W-1:0]              jinv_limit_r;
-  logic         [  BOUND_W-1:0]              jinv_limit_nxt;
+  logic                                      bound_clk;
+  logic         [  BOUND_W-1:0]              bound;
+  logic         [  SHIFT_W-1:0]              shift;
+  logic         [  BLOCK_W-1:0]              edge_nblock;
+  logic         [   BLOCKS-1:0]              block_full_nxt;
+  logic         [   BLOCKS-1:0]              block_full_r;
+  logic         [  BLOCK_W-1:0]              edge_block_r;
+  logic         [ OFFSET_W-1:0]              edge_offset_r;
+  logic                                      edge_keep_high_r;
   logic         [  BOUND_W-1:0]              u_min_r;
   logic         [  BOUND_W-1:0]              u_min_nxt;
 
@@ -83,11 +89,9 @@ module sop_pattern_setup
   logic         [    GROUP-1:0][GROUP_W-1:0] entry_slot;
   logic         [  COUNT_W-1:0]              keep_count;
   pi_group_t                                 packed_group;
-  logic                                      filter_valid_r;
-  pi_group_t                                 filter_group_r;
-  logic         [  COUNT_W-1:0]              filter_count_r;
   logic         [   WINDOW-1:0][   PI_W-1:0] window;
   logic         [  COUNT_W-1:0]              fill_total;
+  logic                                      partial_clk;
   pi_group_t                                 partial_r;
   pi_group_t                                 partial_nxt;
   logic         [  COUNT_W-1:0]              fill_r;
@@ -102,7 +106,7 @@ module sop_pattern_setup
   // command state
   assign accept = i_cmd_valid && ready_r;
   assign walk_done = found_r || (!walk_issue_r && !walk_valid_r);
-  assign filter_done = !filter_issue_r && !filter_valid_r && fill_r == '0;
+  assign filter_done = !filter_issue_r && fill_r == '0;
 
   always_comb begin
     state_nxt = state_r;
@@ -132,14 +136,19 @@ module sop_pattern_setup
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      buf_r   <= i_cmd_buf;
-      n_log_r <= i_cmd_job.n_log;
-      mode_r  <= i_cmd_job.mode;
-      e_r     <= BOUND_W'(i_cmd_job.e);
-      k_r     <= i_cmd_job.k;
-    end
+  sop_clock_gate u_job_gate (
+      .i_clk    (i_clk),
+      .i_en     (accept),
+      .i_test_en(1'b0),
+      .o_clk    (job_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    buf_r   <= i_cmd_buf;
+    n_log_r <= i_cmd_job.n_log;
+    mode_r  <= i_cmd_job.mode;
+    e_r     <= BOUND_W'(i_cmd_job.e);
+    k_r     <= i_cmd_job.k;
   end
 
   // bounds from n, e and mode
@@ -150,30 +159,45 @@ module sop_pattern_setup
   assign extra_low = BOUND_W'((nine_n - (ARITH_W'(e_r) << 2) + ARITH_W'(15)) >> 4);
 
   always_comb begin
-    jinv_min_nxt = '0;
-    jinv_limit_nxt = code_len;
-    u_min_nxt    = '0;
-    case (mode_r)
-      RM_PUNCTURING: begin
-        jinv_min_nxt = code_len - e_r;
-        if ((ARITH_W'(e_r) << 2) >= three_n) begin
-          u_min_nxt = extra_high;
-        end else begin
-          u_min_nxt = extra_low;
-        end
+    u_min_nxt = '0;
+    if (mode_r == RM_PUNCTURING) begin
+      if ((ARITH_W'(e_r) << 2) >= three_n) begin
+        u_min_nxt = extra_high;
+      end else begin
+        u_min_nxt = extra_low;
       end
-      RM_SHORTENING: jinv_limit_nxt = e_r;
-      default: ;
-    endcase
+    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == SETUP_PREP) begin
-      jinv_min_r <= jinv_min_nxt;
-      jinv_limit_r <= jinv_limit_nxt;
-      u_min_r    <= u_min_nxt;
-      pi_base_r  <= PI_W'(KC_MAX - CRC_LEN) - PI_W'(k_r);
+  // blocks wholly above n - e (puncturing) or below e (shortening)
+  assign bound = (mode_r == RM_PUNCTURING) ? code_len - e_r : e_r;
+  assign shift = SHIFT_W'(n_log_r - N_LOG_W'(N_LOG_MIN));
+  assign edge_nblock = BLOCK_W'(bound >> shift);
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      case (mode_r)
+        RM_PUNCTURING: block_full_nxt[b] = SUBBLOCK_INV[b] > edge_nblock;
+        RM_SHORTENING: block_full_nxt[b] = SUBBLOCK_INV[b] < edge_nblock;
+        default: block_full_nxt[b] = 1'b1;
+      endcase
     end
+  end
+
+  sop_clock_gate u_bound_gate (
+      .i_clk    (i_clk),
+      .i_en     (state_r == SETUP_PREP),
+      .i_test_en(1'b0),
+      .o_clk    (bound_clk)
+  );
+
+  always_ff @(posedge bound_clk) begin
+    block_full_r     <= block_full_nxt;
+    edge_block_r     <= sop_tables_pkg::SUBBLOCK_PERM[edge_nblock];
+    edge_offset_r    <= OFFSET_W'(bound) & ~(OFFSET_W'('1) << shift);
+    edge_keep_high_r <= mode_r == RM_PUNCTURING;
+    u_min_r          <= u_min_nxt;
+    pi_base_r        <= PI_W'(KC_MAX - CRC_LEN) - PI_W'(k_r);
   end
 
   // walk issue, most reliable group first
@@ -195,15 +219,17 @@ module sop_pattern_setup
     assign walk_u[i] = sop_tables_pkg::RELIABILITY[{~walk_idx_r, ~GROUP_W'(i)}];
 
     sop_pattern_eligible u_eligible (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_valid     (walk_issue_r),
-        .i_u         (walk_u[i]),
-        .i_n_log     (n_log_r),
-        .i_jinv_min  (jinv_min_r),
-        .i_jinv_limit(jinv_limit_r),
-        .i_u_min     (u_min_r),
-        .o_eligible  (walk_eligible[i])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_valid         (walk_issue_r),
+        .i_u             (walk_u[i]),
+        .i_n_log         (n_log_r),
+        .i_block_full    (block_full_r),
+        .i_edge_block    (edge_block_r),
+        .i_edge_offset   (edge_offset_r),
+        .i_edge_keep_high(edge_keep_high_r),
+        .i_u_min         (u_min_r),
+        .o_eligible      (walk_eligible[i])
     );
   end
 
@@ -300,22 +326,25 @@ module sop_pattern_setup
     if (!i_rst_n) begin
       filter_issue_r <= 1'b0;
       filter_idx_r   <= '0;
-      filter_valid_r <= 1'b0;
       fill_r         <= '0;
       word_idx_r     <= '0;
     end else begin
       filter_issue_r <= filter_issue_nxt;
       filter_idx_r   <= filter_idx_nxt;
-      filter_valid_r <= filter_issue_r;
       fill_r         <= fill_nxt;
       word_idx_r     <= word_idx_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    filter_group_r <= packed_group;
-    filter_count_r <= keep_count;
-    partial_r      <= partial_nxt;
+  sop_clock_gate u_partial_gate (
+      .i_clk    (i_clk),
+      .i_en     (filter_issue_r),
+      .i_test_en(1'b0),
+      .o_clk    (partial_clk)
+  );
+
+  always_ff @(posedge partial_clk) begin
+    partial_r <= partial_nxt;
   end
 
   // append the packed group to the partial word
@@ -325,13 +354,13 @@ module sop_pattern_setup
       if (p < GROUP && COUNT_W'(p) < fill_r) begin
         window[p] = partial_r[p%GROUP];
       end else if (p >= int'(fill_r) && p - int'(fill_r) < GROUP) begin
-        window[p] = filter_group_r[(p-int'(fill_r))%GROUP];
+        window[p] = packed_group[(p-int'(fill_r))%GROUP];
       end
     end
   end
 
-  assign fill_total = fill_r + filter_count_r;
-  assign flush = state_r == SETUP_RUN && !filter_issue_r && !filter_valid_r && fill_r != '0;
+  assign fill_total = fill_r + keep_count;
+  assign flush = state_r == SETUP_RUN && !filter_issue_r && fill_r != '0;
 
   always_comb begin
     partial_nxt  = partial_r;
@@ -342,7 +371,7 @@ module sop_pattern_setup
     if (state_r == SETUP_PREP) begin
       fill_nxt     = '0;
       word_idx_nxt = '0;
-    end else if (filter_valid_r) begin
+    end else if (filter_issue_r) begin
       if (fill_total >= COUNT_W'(GROUP)) begin
         wr_en        = 1'b1;
         partial_nxt  = window[WINDOW-1:GROUP];
@@ -367,8 +396,10 @@ module sop_pattern_setup
   assign o_params = '{
           n_log: n_log_r,
           k: k_r,
-          jinv_min: jinv_min_r,
-          jinv_limit: jinv_limit_r,
+          block_full: block_full_r,
+          edge_block: edge_block_r,
+          edge_offset: edge_offset_r,
+          edge_keep_high: edge_keep_high_r,
           u_min: u_min_r,
           rank_min: rank_min_r
       };

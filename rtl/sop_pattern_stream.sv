@@ -41,6 +41,7 @@ module sop_pattern_stream
   // frozen decision stage
   logic                          type_valid_r;
   logic                          non_frozen_r;
+  logic                          non_frozen_nxt;
 
   // pi lookup
   logic       [        KC_W-1:0] k_count_r;
@@ -48,9 +49,8 @@ module sop_pattern_stream
   logic       [   PI_WORD_W-1:0] word_idx_r;
   logic       [   PI_WORD_W-1:0] word_idx_nxt;
   logic       [      WORD_W-1:0] cur_word_r;
-  logic       [      WORD_W-1:0] cur_word_nxt;
-  logic       [      WORD_W-1:0] next_word_r;
-  logic       [      WORD_W-1:0] next_word_nxt;
+  logic                          word_load;
+  logic                          word_clk;
   fetch_e                        fetch_r;
   fetch_e                        fetch_nxt;
   logic                          rd_en;
@@ -61,7 +61,7 @@ module sop_pattern_stream
   leaf_type_t                    leaf_type;
 
   // leaf-type fifo
-  leaf_type_t                    fifo_mem_r    [FIFO_DEPTH];
+  leaf_type_t                    fifo_rows      [FIFO_DEPTH];
   logic       [  FIFO_PTR_W-1:0] wr_ptr_r;
   logic       [  FIFO_PTR_W-1:0] rd_ptr_r;
   logic       [FIFO_COUNT_W-1:0] count_r;
@@ -104,22 +104,26 @@ module sop_pattern_stream
 
   always_ff @(posedge i_clk) begin
     rank_r       <= sop_tables_pkg::RANK[u_r];
-    non_frozen_r <= eligible && rank_r >= i_params.rank_min;
+    non_frozen_r <= non_frozen_nxt;
     if (i_dec_start) begin
       buf_r <= i_dec_buf;
     end
   end
 
+  assign non_frozen_nxt = eligible && rank_r >= i_params.rank_min;
+
   sop_pattern_eligible u_eligible (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (issue),
-      .i_u         (u_r),
-      .i_n_log     (i_params.n_log),
-      .i_jinv_min  (i_params.jinv_min),
-      .i_jinv_limit(i_params.jinv_limit),
-      .i_u_min     (i_params.u_min),
-      .o_eligible  (eligible)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (issue),
+      .i_u             (u_r),
+      .i_n_log         (i_params.n_log),
+      .i_block_full    (i_params.block_full),
+      .i_edge_block    (i_params.edge_block),
+      .i_edge_offset   (i_params.edge_offset),
+      .i_edge_keep_high(i_params.edge_keep_high),
+      .i_u_min         (i_params.u_min),
+      .o_eligible      (eligible)
   );
 
   // leaf type of the k-th non-frozen leaf
@@ -140,42 +144,32 @@ module sop_pattern_stream
     end
   end
 
-  // pi word prefetch, the word after the current one is always held
+  // pi words, each read one cycle before the leaf that opens it
   always_comb begin
-    k_count_nxt   = k_count_r;
-    word_idx_nxt  = word_idx_r;
-    cur_word_nxt  = cur_word_r;
-    next_word_nxt = next_word_r;
-    fetch_nxt     = FETCH_NONE;
-    rd_en         = 1'b0;
-    rd_buf        = buf_r;
-    rd_word       = word_idx_r + PI_WORD_W'(1);
+    k_count_nxt  = k_count_r;
+    word_idx_nxt = word_idx_r;
+    fetch_nxt    = FETCH_NONE;
+    rd_en        = 1'b0;
+    rd_buf       = buf_r;
+    rd_word      = word_idx_r + PI_WORD_W'(1);
     if (i_dec_start) begin
       k_count_nxt  = '0;
       word_idx_nxt = '0;
       rd_en        = 1'b1;
       rd_buf       = i_dec_buf;
       rd_word      = '0;
-      fetch_nxt    = FETCH_CUR;
+      fetch_nxt    = FETCH_FIRST;
     end else begin
-      if (fetch_r == FETCH_CUR) begin
-        cur_word_nxt = i_rd_data;
-        rd_en        = 1'b1;
-        fetch_nxt    = FETCH_NEXT;
-      end else if (fetch_r == FETCH_NEXT) begin
-        next_word_nxt = i_rd_data;
-      end
       if (type_valid_r && non_frozen_r) begin
         k_count_nxt = k_count_r + KC_W'(1);
       end
       if (advance) begin
-        cur_word_nxt = next_word_r;
         word_idx_nxt = word_idx_r + PI_WORD_W'(1);
-        rd_word      = word_idx_r + PI_WORD_W'(2);
-        if (rd_word < PI_WORD_W'(PI_WORDS)) begin
-          rd_en     = 1'b1;
-          fetch_nxt = FETCH_NEXT;
-        end
+      end
+      if (rank_valid_r && non_frozen_nxt && k_count_nxt[GROUP_W-1:0] == '1) begin
+        rd_en     = 1'b1;
+        rd_word   = PI_WORD_W'(k_count_nxt >> GROUP_W) + PI_WORD_W'(1);
+        fetch_nxt = FETCH_NEXT;
       end
     end
   end
@@ -192,9 +186,17 @@ module sop_pattern_stream
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    cur_word_r  <= cur_word_nxt;
-    next_word_r <= next_word_nxt;
+  assign word_load = !i_dec_start && (fetch_r == FETCH_FIRST || advance);
+
+  sop_clock_gate u_word_gate (
+      .i_clk    (i_clk),
+      .i_en     (word_load),
+      .i_test_en(1'b0),
+      .o_clk    (word_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    cur_word_r <= i_rd_data;
   end
 
   // leaf-type fifo
@@ -231,10 +233,22 @@ module sop_pattern_stream
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fifo_wr) begin
-      fifo_mem_r[wr_ptr_r] <= leaf_type;
+  for (genvar row = 0; row < FIFO_DEPTH; row++) begin : g_row
+    logic       row_clk;
+    leaf_type_t row_r;
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (fifo_wr && wr_ptr_r == FIFO_PTR_W'(row)),
+        .i_test_en(1'b0),
+        .o_clk    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      row_r <= leaf_type;
     end
+
+    assign fifo_rows[row] = row_r;
   end
 
   // outputs
@@ -243,7 +257,7 @@ module sop_pattern_stream
   assign o_rd_addr = (rd_buf != '0) ? PI_ADDR_W'(PI_WORDS) + PI_ADDR_W'(rd_word) :
       PI_ADDR_W'(rd_word);
   assign o_leaf_type_valid = count_r != '0;
-  assign o_leaf_type = fifo_mem_r[rd_ptr_r];
+  assign o_leaf_type = fifo_rows[rd_ptr_r];
 
 `ifndef SYNTHESIS
   a_pop_valid :
@@ -263,8 +277,17 @@ module sop_pattern_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_leaf_type_pop && !i_dec_start && (active_r || rank_valid_r || type_valid_r ||
       count_r > FIFO_COUNT_W'(1)) |=> o_leaf_type_valid);
-  a_next_word_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> fetch_r == FETCH_NONE);
+  a_next_word_arriving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      advance && !i_dec_start |-> fetch_r == FETCH_NEXT && word_idx_nxt == $past(
+      rd_word
+  ));
+  a_next_word_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_r == FETCH_NEXT && !i_dec_start |-> advance);
+  a_read_in_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_en |-> rd_word < PI_WORD_W'(PI_WORDS));
   a_pi_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       type_valid_r && non_frozen_r |->

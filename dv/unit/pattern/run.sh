@@ -12,7 +12,7 @@ python3 "$here/gen_vectors.py" "$build/vectors.txt" || exit 1
 cd "$root" || exit 1
 verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 \
   --top-module tb_pattern -Mdir "$build/obj" -o tb_pattern \
-  rtl/sop_pkg.sv rtl/sop_tables_pkg.sv rtl/sop_pattern_pkg.sv rtl/sop_ram_1r1w.sv \
+  rtl/sop_pkg.sv rtl/sop_tables_pkg.sv rtl/sop_pattern_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_clock_gate.sv \
   rtl/sop_pattern_eligible.sv rtl/sop_pattern_setup.sv rtl/sop_pattern_stream.sv \
   rtl/sop_pattern.sv "$here/tb_pattern.sv" >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
