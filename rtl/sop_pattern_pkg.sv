@@ -5,7 +5,7 @@ package sop_pattern_pkg;
   localparam int RANK_W = LEAF_W;
   localparam int BOUND_W = LEAF_W + 1;
 
-  // sub-block interleaver: 32 blocks of N/32 positions
+  // 32 sub-blocks of N/32 positions
   localparam int BLOCKS = 32;
   localparam int BLOCK_W = 5;
   localparam int OFFSET_W = 4;
@@ -17,7 +17,7 @@ package sop_pattern_pkg;
   localparam int WALK_STEPS = N_MAX / GROUP;
   localparam int WALK_W = 6;
 
-  // pi table: eight 8-bit entries per word, one region of words per buffer
+  // pi table, eight 8-bit entries a word and one region per buffer
   localparam int PI_W = 8;
   localparam int PI_WORDS = (KC_MAX + GROUP - 1) / GROUP;
   localparam int PI_WORD_W = 5;
