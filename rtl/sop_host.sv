@@ -49,13 +49,124 @@ module sop_host
     input  logic             i_pat_done,
 
     // decode stage
-    output logic                o_dec_start,
-    output logic [   BUF_W-1:0] o_dec_buf,
-    output job_t                o_dec_job,
-    input  logic                i_dec_done,
-    input  result_status_e      i_dec_status,
-    input  logic [METRIC_W-1:0] i_dec_metric,
-    input  logic [   K_MAX-1:0] i_dec_payload
+    output logic                          o_dec_start,
+    output logic           [   BUF_W-1:0] o_dec_buf,
+    output job_t                          o_dec_job,
+    input  logic                          i_dec_done,
+    input  result_status_e                i_dec_status,
+    input  logic           [METRIC_W-1:0] i_dec_metric,
+    input  logic           [   K_MAX-1:0] i_dec_payload
 );
+
+  result_status_e result_status;
+  logic [K_W-1:0] result_k;
+  logic [METRIC_W-1:0] result_metric;
+  logic [CYCLE_W-1:0] result_cycles;
+  logic [TAG_W-1:0] result_tag;
+  logic [K_MAX-1:0] result_payload;
+  logic result_push;
+  logic result_full;
+  logic result_pending;
+  logic [4:0] desc_count;
+  logic load_busy;
+  logic decode_busy;
+
+  // protection bits carry no meaning here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0] unused_prot;
+  assign unused_prot = {i_axil_awprot, i_axil_arprot};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sop_host_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_tvalid     (i_job_tvalid),
+      .o_job_tready     (o_job_tready),
+      .i_job_tdata      (i_job_tdata),
+      .o_rx_cmd_valid   (o_rx_cmd_valid),
+      .i_rx_cmd_ready   (i_rx_cmd_ready),
+      .o_rx_cmd_drop    (o_rx_cmd_drop),
+      .o_rx_cmd_buf     (o_rx_cmd_buf),
+      .o_load_job       (o_load_job),
+      .i_rx_done_valid  (i_rx_done_valid),
+      .i_rx_done_len_err(i_rx_done_len_err),
+      .o_pat_cmd_valid  (o_pat_cmd_valid),
+      .i_pat_cmd_ready  (i_pat_cmd_ready),
+      .o_pat_cmd_buf    (o_pat_cmd_buf),
+      .i_pat_done       (i_pat_done),
+      .o_dec_start      (o_dec_start),
+      .o_dec_buf        (o_dec_buf),
+      .o_dec_job        (o_dec_job),
+      .i_dec_done       (i_dec_done),
+      .i_dec_status     (i_dec_status),
+      .i_dec_metric     (i_dec_metric),
+      .i_dec_payload    (i_dec_payload),
+      .o_result_push    (result_push),
+      .o_result_status  (result_status),
+      .o_result_k       (result_k),
+      .o_result_metric  (result_metric),
+      .o_result_cycles  (result_cycles),
+      .o_result_tag     (result_tag),
+      .o_result_payload (result_payload),
+      .i_result_full    (result_full),
+      .o_desc_count     (desc_count),
+      .o_load_busy      (load_busy),
+      .o_decode_busy    (decode_busy)
+  );
+
+  sop_host_result u_result (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_result_push   (result_push),
+      .i_result_status (result_status),
+      .i_result_k      (result_k),
+      .i_result_metric (result_metric),
+      .i_result_cycles (result_cycles),
+      .i_result_tag    (result_tag),
+      .i_result_payload(result_payload),
+      .o_result_full   (result_full),
+      .o_result_pending(result_pending),
+      .o_res_tvalid    (o_res_tvalid),
+      .i_res_tready    (i_res_tready),
+      .o_res_tdata     (o_res_tdata),
+      .o_res_tlast     (o_res_tlast)
+  );
+
+  sop_host_regs u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_axil_awvalid  (i_axil_awvalid),
+      .o_axil_awready  (o_axil_awready),
+      .i_axil_awaddr   (i_axil_awaddr),
+      .i_axil_wvalid   (i_axil_wvalid),
+      .o_axil_wready   (o_axil_wready),
+      .i_axil_wdata    (i_axil_wdata),
+      .i_axil_wstrb    (i_axil_wstrb),
+      .o_axil_bvalid   (o_axil_bvalid),
+      .i_axil_bready   (i_axil_bready),
+      .o_axil_bresp    (o_axil_bresp),
+      .i_axil_arvalid  (i_axil_arvalid),
+      .o_axil_arready  (o_axil_arready),
+      .i_axil_araddr   (i_axil_araddr),
+      .o_axil_rvalid   (o_axil_rvalid),
+      .i_axil_rready   (i_axil_rready),
+      .o_axil_rdata    (o_axil_rdata),
+      .o_axil_rresp    (o_axil_rresp),
+      .i_result_valid  (result_push),
+      .i_result_status (result_status),
+      .i_result_tag    (result_tag),
+      .i_desc_count    (desc_count),
+      .i_load_busy     (load_busy),
+      .i_decode_busy   (decode_busy),
+      .i_result_pending(result_pending),
+      .o_irq           (o_irq)
+  );
+
+`ifndef SYNTHESIS
+  a_job_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_job_tready && !o_res_tvalid
+      && !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid
+      && !o_axil_rvalid && !o_rx_cmd_valid && !o_pat_cmd_valid && !o_dec_start);
+`endif
 
 endmodule
