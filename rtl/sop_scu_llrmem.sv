@@ -112,10 +112,11 @@ module sop_scu_llrmem
   end
 
   // row sources, input pairs (i, i + half) in matching lanes
+  // lanes above the width of a flop level carry bank data, which the writes of that level drop
   always_comb begin
     for (int r = 0; r < L; r++) begin
-      row_lo[r] = '0;
-      row_hi[r] = '0;
+      row_lo[r] = bank_lo_data[r];
+      row_hi[r] = bank_hi_data[r];
       case (i_src_level)
         N_LOG_W'(1): begin
           row_lo[r][0] = level1_r[r][0];
@@ -129,10 +130,7 @@ module sop_scu_llrmem
           row_lo[r][3:0] = level3_r[r][3:0];
           row_hi[r][3:0] = level3_r[r][7:4];
         end
-        default: begin
-          row_lo[r] = bank_lo_data[r];
-          row_hi[r] = bank_hi_data[r];
-        end
+        default: ;
       endcase
     end
   end

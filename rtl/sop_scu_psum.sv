@@ -16,7 +16,6 @@ module sop_scu_psum
   localparam int STORED_LEVELS = N_LOG_MAX - 1;
   localparam int FIRST_BYTE_LEVEL = LANE_BITS;
   localparam int BYTES = (1 << (STORED_LEVELS - FIRST_BYTE_LEVEL)) - 1;
-  localparam int BYTE_W = $clog2(BYTES);
 
   logic beta0_r[L];
   logic [1:0] beta1_r[L];
@@ -28,15 +27,24 @@ module sop_scu_psum
   logic [1:0] slot_beta1[L];
   logic [3:0] slot_beta2[L];
   logic [STORED_LEVELS-1:0] level_below;
-  logic [BYTE_W-1:0] wr_byte;
+  logic [BYTES-1:0] byte_hit;
   logic [FIRST_BYTE_LEVEL-1:0] small_en;
   logic [FIRST_BYTE_LEVEL-1:0] small_clk;
 
-  // byte of level j used by word c is byte c mod 2^(j-3) of that level
-  function automatic logic [BYTE_W-1:0] byte_index(int level, logic [CHAN_ADDR_W-1:0] word);
-    int span;
-    span = 1 << (level - FIRST_BYTE_LEVEL);
-    return BYTE_W'(span - 1) + BYTE_W'(int'(word) & (span - 1));
+  // level j from 3 up keeps 2^(j-3) bytes, starting at byte 2^(j-3) - 1
+  function automatic int byte_base(int level);
+    return (1 << (level - FIRST_BYTE_LEVEL)) - 1;
+  endfunction
+
+  function automatic int byte_level(int index);
+    int level;
+    level = FIRST_BYTE_LEVEL;
+    for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
+      if (index >= byte_base(j)) begin
+        level = j;
+      end
+    end
+    return level;
   endfunction
 
   always_comb begin
@@ -50,9 +58,10 @@ module sop_scu_psum
     for (int r = 0; r < L; r++) begin
       for (int j = 0; j < STORED_LEVELS; j++) begin
         row_byte[r][j] = '0;
-        if (j >= FIRST_BYTE_LEVEL) begin
-          row_byte[r][j] = beta_byte[byte_index(j, i_word)][r];
-        end
+      end
+      for (int b = 0; b < BYTES; b++) begin
+        row_byte[r][byte_level(b)] = row_byte[r][byte_level(b)] |
+            (beta_byte[b][r] & {LANES{byte_hit[b]}});
       end
     end
   end
@@ -100,16 +109,6 @@ module sop_scu_psum
     end
   end
 
-  // every slot stores its own new left level in its own row
-  always_comb begin
-    wr_byte = '0;
-    for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
-      if (i_level == N_LOG_W'(j)) begin
-        wr_byte = byte_index(j, i_word);
-      end
-    end
-  end
-
   // every row is written in the same cycle, and one gate per level or byte serves all rows
   assign small_en[0] = i_valid && i_level == N_LOG_W'(0);
   assign small_en[1] = i_valid && i_level == N_LOG_W'(1);
@@ -143,12 +142,18 @@ module sop_scu_psum
   end
 
   for (genvar b = 0; b < BYTES; b++) begin : g_byte
+    localparam int LEVEL = byte_level(b);
+    localparam int OFFSET = b - byte_base(LEVEL);
+    localparam int WORD_MASK = (1 << (LEVEL - FIRST_BYTE_LEVEL)) - 1;
+
     logic byte_en;
     logic byte_clk;
     logic [L-1:0][LANES-1:0] byte_r;
 
-    assign byte_en = i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
-        && i_level < N_LOG_W'(STORED_LEVELS) && wr_byte == BYTE_W'(b);
+    assign byte_hit[b] = (i_word & CHAN_ADDR_W'(WORD_MASK)) == CHAN_ADDR_W'(OFFSET);
+
+    // every slot stores its own new left level in its own row
+    assign byte_en = i_valid && i_level == N_LOG_W'(LEVEL) && byte_hit[b];
 
     sop_clock_gate u_gate (
         .i_clk    (i_clk),
