@@ -23,7 +23,6 @@ package sop_pkg;
   localparam int CHAN_ADDR_W = 5;
 
   // internal llr banks: levels 4 to 8 of one half, 1 + 2 + 4 + 8 + 16 words
-  localparam int BANK_DEPTH = 31;
   localparam int BANK_ADDR_W = 5;
 
   // metrics

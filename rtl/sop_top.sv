@@ -61,7 +61,10 @@ module sop_top
   // decode start and result
   logic dec_start;
   logic [BUF_W-1:0] dec_buf;
+  // the decode units take only n_log, k and rnti of the job
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t dec_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic dec_done;
   result_status_e dec_status;
   logic [METRIC_W-1:0] dec_metric;
