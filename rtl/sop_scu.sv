@@ -162,9 +162,12 @@ module sop_scu
   end
 
   // bank addresses
-  assign rd_addr = (level_r >= N_LOG_W'(FIRST_BANK_LEVEL)) ? bank_base(
-      level_r
-  ) + BANK_ADDR_W'(word_r) : '0;
+  always_comb begin
+    rd_addr = '0;
+    if (level_r >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
+      rd_addr = bank_base(level_r) + BANK_ADDR_W'(word_r);
+    end
+  end
 
   always_comb begin
     wr_hi   = 1'b0;
@@ -209,6 +212,7 @@ module sop_scu
       unique case (i_leaf_type.kind)
         LEAF_PAYLOAD: state_nxt = last_leaf ? ST_TAIL_SURV : ST_SURV;
         LEAF_CRC: begin
+          // one idle cycle lets the kill of this leaf reach the live mask before the next leaf
           state_nxt = last_leaf ? ST_TAIL : ST_RUN;
           hold_nxt  = 1'b1;
         end
