@@ -872,6 +872,11 @@ module sop_tb_top;
         break;
       end
     end
+    // the first result takes a whole decode to reach the stalled port
+    while (!res_tvalid_s && waited <= hold) begin
+      @(posedge clk);
+      waited++;
+    end
     reg_read(REG_STATUS, status);
     if (status[4:0] != 5'(DESC_DEPTH)) begin
       check_error($sformatf("STATUS.DESC_COUNT is %0d with the job port stalled", status[4:0]));
