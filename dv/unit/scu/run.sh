@@ -23,4 +23,10 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 \
   exit 1
 }
 
-"$build/obj/tb_scu" +VEC_DIR="$build/vectors"
+status=0
+"$build/obj/tb_scu" +VEC_DIR="$build/vectors" | tee "$build/sim.log" || status=$?
+if [[ $status -ne 0 ]] && ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/sim.log"; then
+  # an assertion stopped the simulation before the summary
+  echo "0 passed, 1 failed"
+fi
+exit "$status"
