@@ -59,7 +59,7 @@ def schedule_cycles(n_log, kinds, delays):
     return cycles
 
 
-def make_case(rng, n_log, payload, crc, abort=False, slowest=False):
+def make_case(rng, n_log, payload, crc, abort=False, slowest=False, gaps=False):
     size = 1 << n_log
     llrs = rng.integers(-LLR_MAX, LLR_MAX + 1, size)
     llrs[rng.random(size) < 0.1] = LLR_MAX
@@ -128,8 +128,12 @@ def make_case(rng, n_log, payload, crc, abort=False, slowest=False):
         if abort_leaf >= 0:
             break
 
-    cycles = -1 if abort_leaf >= 0 else schedule_cycles(n_log, kinds, delays)
-    lines = [f"{n_log} {abort_leaf} {cycles} {len(rows)}"]
+    # gaps in the leaf-type stream stretch the schedule, so its length is not checked
+    if abort_leaf >= 0 or gaps:
+        cycles = -1
+    else:
+        cycles = schedule_cycles(n_log, kinds, delays)
+    lines = [f"{n_log} {abort_leaf} {cycles} {len(rows)} {int(gaps)}"]
     lines.append(" ".join(str(int(v)) for v in llrs))
     lines += [" ".join(str(int(v)) for v in row) for row in rows]
     return "\n".join(lines) + "\n"
@@ -153,6 +157,7 @@ def main():
         (9, 140, 24, False),
         (9, 40, 24, False),
         (9, 140, 24, False, True),
+        (6, 20, 8, False, False, True),
     ]
     names = []
     for number, (n_log, payload, crc, *options) in enumerate(cases):

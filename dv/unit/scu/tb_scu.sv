@@ -69,6 +69,7 @@ module tb_scu;
   int abort_leaf;
   int exp_cycles;
   int rows;
+  int type_gaps;
   int chan[MAX_LEAVES];
   int kind[MAX_LEAVES];
   int index[MAX_LEAVES];
@@ -94,6 +95,7 @@ module tb_scu;
   int last_kind;
   int last_surv_cycle;
   bit done_seen;
+  int done_cycles;
   bit running;
 
   initial begin
@@ -131,7 +133,10 @@ module tb_scu;
       type_ptr = type_ptr + 1;
     end
     if (types_on && type_wait > 0) type_wait = type_wait - 1;
-    leaf_type_valid <= types_on && type_wait == 0 && type_ptr < size;
+    leaf_type_valid <= types_on && type_wait == 0 && type_ptr < size
+        && !(type_gaps != 0 && $urandom_range(
+        2
+    ) == 0);
     leaf_type_head.kind <= leaf_kind_e'(kind[type_ptr%MAX_LEAVES]);
     leaf_type_head.index <= KC_W'(index[type_ptr%MAX_LEAVES]);
 
@@ -208,11 +213,12 @@ module tb_scu;
 
     if (running && tree_done) begin
       if (done_seen) fail("second tree_done");
-      done_seen = 1'b1;
+      done_seen   = 1'b1;
+      done_cycles = cycle - start_cycle;
       if (leaves_seen != size) fail($sformatf("tree_done after %0d leaves", leaves_seen));
       if (last_kind != KIND_PAYLOAD && cycle < last_leaf_cycle + 2) fail("tree_done spacing");
       if (last_kind == KIND_PAYLOAD && cycle < last_surv_cycle + 1) fail("tree_done spacing");
-      if (cycle - start_cycle != exp_cycles) begin
+      if (exp_cycles >= 0 && cycle - start_cycle != exp_cycles) begin
         fail($sformatf(
              "schedule took %0d cycles, formula gives %0d", cycle - start_cycle, exp_cycles));
       end
@@ -225,7 +231,7 @@ module tb_scu;
     int count;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    count = $fscanf(fd, "%d %d %d %d", n_log, abort_leaf, exp_cycles, rows);
+    count = $fscanf(fd, "%d %d %d %d %d", n_log, abort_leaf, exp_cycles, rows, type_gaps);
     size  = 1 << n_log;
     for (int p = 0; p < size; p++) count += $fscanf(fd, "%d", chan[p]);
     for (int leaf = 0; leaf < rows; leaf++) begin
@@ -235,7 +241,7 @@ module tb_scu;
       for (int l = 0; l < L; l++) code += $fscanf(fd, "%d", expected[leaf][l]);
       if (code != VALUES_PER_ROW) $fatal(1, "%s: short row for leaf %0d", path, leaf);
     end
-    if (count != 4 + size) $fatal(1, "%s: short header or channel", path);
+    if (count != 5 + size) $fatal(1, "%s: short header or channel", path);
     for (int leaf = rows; leaf < size; leaf++) begin
       kind[leaf]  = KIND_FROZEN;
       index[leaf] = 0;
@@ -282,7 +288,7 @@ module tb_scu;
     types_on = 1'b0;
     passed   = (errors == 0);
     $display("%s %s: %0d leaves, %0d cycles", passed ? "PASS" : "FAIL", name, leaves_seen,
-             done_seen ? exp_cycles : -1);
+             done_seen ? done_cycles : -1);
   endtask
 
   // a decode cut by reset leaves no event behind, and the next case starts clean
