@@ -306,6 +306,7 @@ module sop_scu
 
   sop_scu_llrmem u_llrmem (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_rd_en    (issue && level_r >= N_LOG_W'(FIRST_BANK_LEVEL) && level_r != n_log_r),
       .i_rd_addr  (rd_addr),
       .i_src_chan (cmp_chan_r),

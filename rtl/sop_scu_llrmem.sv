@@ -2,6 +2,7 @@ module sop_scu_llrmem
   import sop_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic                   i_rd_en,
     input logic [BANK_ADDR_W-1:0] i_rd_addr,
@@ -174,7 +175,7 @@ module sop_scu_llrmem
 
 `ifndef SYNTHESIS
   a_wr_level_stored :
-  assert property (@(posedge i_clk) i_wr_en |-> i_wr_level <= N_LOG_W'(N_LOG_MAX - 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_level <= N_LOG_W'(N_LOG_MAX - 1));
 `endif
 
 endmodule

@@ -20,7 +20,7 @@ while IFS='|' read -r name command; do
     status=FAIL
   fi
   summary=$(grep -E '^[A-Za-z_]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  figures=$(grep -E '^(latency|throughput|setup):' "$log" | tr '\n' ' ')
+  figures=$(grep -E '^(latency: [0-9]+ cycles|throughput: [0-9]+ cycles for)' "$log" | tr '\n' ' ')
   if [[ $status == FAIL ]] && grep -qx "$name" dv/known_failures.txt 2>/dev/null; then
     status="known issue"
     known=$((known + 1))
