@@ -93,7 +93,8 @@ module sop_tb_top;
   // Processes that wake on a rising edge read these copies. They are taken on
   // the falling edge, so they hold the values the design saw at that edge
   // whatever order the simulator resumes processes in.
-  logic rst_n_s;
+  // low until the first sample, so monitors ignore the random start-up values
+  logic rst_n_s = 1'b0;
   logic job_tvalid_s;
   logic job_tready_s;
   logic llr_tvalid_s;
