@@ -221,7 +221,7 @@ def first_crc_leaf(k, e):
 def set_early_first_crc(writer):
     rng = writer.rng
     found = 0
-    for attempt in range(4000):
+    for _ in range(4000):
         k = int(rng.integers(1, model.K_MAX + 1))
         e = int(rng.integers(k + model.CRC_LEN, min(model.E_MAX, 2 * (k + 24)) + 1))
         llrs = [int(x) for x in rng.integers(LLR_MIN, LLR_MAX + 1, e)]
@@ -242,7 +242,7 @@ def set_equal_metrics(writer):
 
     # two valid codewords with zero soft bits where they differ
     found = 0
-    for attempt in range(200):
+    for _ in range(200):
         k = int(rng.integers(2, 41))
         e = int(rng.choice([k + model.CRC_LEN + 8, 200, 400, 600, 1024, 2048]))
         if not model.descriptor_ok(k, e):
@@ -272,7 +272,7 @@ def set_equal_metrics(writer):
 
     # strong noisy repetition until the winner saturates
     found = 0
-    for attempt in range(2000):
+    for _ in range(2000):
         k = int(rng.integers(1, 41))
         e = int(rng.choice([1500, 2048]))
         rnti = random_rnti(rng)

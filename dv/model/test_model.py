@@ -192,12 +192,10 @@ def test_selection_is_the_smallest_under_the_total_order():
 
 def test_decoder_trace_selection():
     rng = np.random.default_rng(9)
-    for k, e in ((20, 108), (40, 600), (140, 1728)):
+    for k, e in ((20, 256), (40, 600), (140, 1728)):
         rnti = int(rng.integers(0, 1 << 16))
         payload = [int(x) for x in rng.integers(0, 2, k)]
-        bits = sop_encoder.encode_repetition(payload, k, e, rnti) if e >= 1 << model.code_params(k, e)[0] else None
-        if bits is None:
-            continue
+        bits = sop_encoder.encode_repetition(payload, k, e, rnti)
         soft, _ = gen_cases.qpsk_llrs(rng, bits, 10 * np.log10((k + 24) / e) + 1.0)
         llrs = gen_cases.quantize(soft)
         decoded = model.decode_fixed(model.rate_recover(llrs, k, e), k, e, rnti, trace=True)
