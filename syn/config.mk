@@ -27,3 +27,6 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
+
+# the constant tables are read as ROMs of up to 6,144 bits, which become logic, not flops
+export SYNTH_MEMORY_MAX_BITS = 8192

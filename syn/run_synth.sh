@@ -7,17 +7,17 @@ export SOP_ROOT=$root
 export WORK_HOME=$build
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 export TMPDIR=/tmp
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" synth 2>&1 | tee "$build/synth.log" | tail -n 5
-netlist=$(ls "$build"/results/asap7/soursop/base/1_synth.v 2>/dev/null || ls "$build"/results/asap7/soursop/base/1_2_yosys.v)
-openroad -no_init -exit -threads "$NUM_CORES" <(cat <<TCL
-foreach lib [glob $FLOW_HOME/platforms/asap7/lib/NLDM/*SS*.lib] { read_liberty \$lib }
-foreach lib {fakeregfile_64x64 fakeram7_256x32 fakeram_512x8} { read_liberty $FLOW_HOME/platforms/asap7/lib/NLDM/\$lib.lib }
-read_verilog $netlist
-link_design sop_top
-read_sdc $root/syn/constraint.sdc
-report_checks -path_delay max -group_path_count 5 -format end
-report_worst_slack -max
-report_worst_slack -min
-TCL
-) | tee "$build/sta.log"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk")
+
+"${flow[@]}" synth >"$build/synth.log" 2>&1 || {
+  tail -n 20 "$build/synth.log"
+  exit 1
+}
+
+SOP_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+export SOP_LIBS
+export SOP_NETLIST=$build/results/asap7/soursop/base/1_2_yosys.v
+export SOP_SDC=$root/syn/constraint.sdc
+sta -no_init -exit "$root/syn/sta.tcl" >"$build/sta.log" 2>&1
+
 python3 "$root/syn/report.py" "$build"
