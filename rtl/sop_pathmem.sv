@@ -147,6 +147,7 @@ module sop_pathmem
       .WIDTH(L * ENTRY_W)
   ) u_history (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_en     (ram_en),
       .i_wr     (i_surv_valid),
       .i_addr   (row_r),
@@ -159,6 +160,7 @@ module sop_pathmem
       .WIDTH(KC_W)
   ) u_index (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_en     (ram_en),
       .i_wr     (i_surv_valid),
       .i_addr   (row_r),

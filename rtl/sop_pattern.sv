@@ -73,6 +73,7 @@ module sop_pattern
       .WIDTH(WORD_W)
   ) u_pi_table (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),

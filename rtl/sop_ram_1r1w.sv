@@ -1,10 +1,12 @@
 // one read port and one write port, read data one cycle after the read enable
 module sop_ram_1r1w #(
-    parameter int DEPTH = 32,
-    parameter int WIDTH = 64,
+    parameter int DEPTH  = 32,
+    parameter int WIDTH  = 64,
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    // assertions only
+    input  logic              i_rst_n,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
     input  logic [ WIDTH-1:0] i_wr_data,
@@ -52,11 +54,11 @@ module sop_ram_1r1w #(
 `ifndef SYNTHESIS
   // read and write of one address in one cycle return undefined data in the macro
   a_no_collision :
-  assert property (@(posedge i_clk) !(i_wr_en && i_rd_en && i_wr_addr == i_rd_addr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && i_rd_en && i_wr_addr == i_rd_addr));
   a_wr_in_range :
-  assert property (@(posedge i_clk) i_wr_en |-> int'(i_wr_addr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> int'(i_wr_addr) < DEPTH);
   a_rd_in_range :
-  assert property (@(posedge i_clk) i_rd_en |-> int'(i_rd_addr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> int'(i_rd_addr) < DEPTH);
 `endif
 
 endmodule

@@ -1,10 +1,12 @@
 // one shared port, read data one cycle after a read
 module sop_ram_1rw #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 32,
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32,
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    // assertions only
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_wr,
     input  logic [ADDR_W-1:0] i_addr,
@@ -49,7 +51,7 @@ module sop_ram_1rw #(
 
 `ifndef SYNTHESIS
   a_in_range :
-  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> int'(i_addr) < DEPTH);
 `endif
 
 endmodule

@@ -509,6 +509,7 @@ module sop_ratercv
           .WIDTH(WORD_W)
       ) u_ram (
           .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
           .i_wr_en  (ram_wr_en[buffer][half]),
           .i_wr_addr(wr_word_r),
           .i_wr_data(merged),

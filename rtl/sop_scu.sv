@@ -327,6 +327,7 @@ module sop_scu
 
   sop_scu_psum u_psum (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid  (cmp_valid_r && cmp_g_op_r),
       .i_level  (cmp_dest_level),
       .i_word   (cmp_word_r),

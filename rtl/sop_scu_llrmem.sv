@@ -60,6 +60,7 @@ module sop_scu_llrmem
         .WIDTH(WORD_W)
     ) u_lo (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (bank_wr && !i_wr_hi),
         .i_wr_addr(i_wr_addr),
         .i_wr_data(i_wr_data[r]),
@@ -74,6 +75,7 @@ module sop_scu_llrmem
         .WIDTH(WORD_W)
     ) u_hi (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (bank_wr && i_wr_hi),
         .i_wr_addr(i_wr_addr),
         .i_wr_data(i_wr_data[r]),

@@ -2,6 +2,7 @@ module sop_scu_psum
   import sop_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic                       i_valid,
     input logic     [    N_LOG_W-1:0] i_level,
@@ -171,7 +172,7 @@ module sop_scu_psum
 
 `ifndef SYNTHESIS
   a_word_in_level :
-  assert property (@(posedge i_clk) i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
       |-> int'(i_word) < (1 << (int'(i_level) - FIRST_BYTE_LEVEL)));
 `endif
 
