@@ -271,11 +271,14 @@ Cycle bound
 -----------
 
 A candidate's result header is offered at most ``B(N, K)`` cycles after its
-decode starts when the result port is ready:
+decode starts when the result port is ready, where n = log2 N:
 
 .. code-block:: none
 
-   B(N, K) = 3 N + 6 K + 300
+   B(N, K) = (N/8)(n + 11) + N/16 + 5K + 64
+
+At N = 512 and K = 140 this is 2,076 cycles, and at N = 32 and K = 1 it is 135.
+The CYCLES field of the result never exceeds it.
 
 Before its decode starts a candidate waits for at most one decode ahead of it
 and for its own load. The bound holds under backpressure on both streams and

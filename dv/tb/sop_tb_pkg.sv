@@ -72,11 +72,11 @@ package sop_tb_pkg;
     return n;
   endfunction
 
-  // Per-candidate cycle bound, decode start to result header. Provisional
-  // formula, kept here alone so that the published one replaces it in one place.
+  // per-candidate cycle bound of the specification, decode start to result header
   function automatic int cycle_bound(int k, int e);
-    int n = 1 << code_log(k, e);
-    return 3 * n + 6 * k + 300;
+    int n_log = code_log(k, e);
+    int n = 1 << n_log;
+    return (n / 8) * (n_log + 11) + n / 16 + 5 * k + 64;
   endfunction
 
   // expected header of a result the testbench derives without the model
