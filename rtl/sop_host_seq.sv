@@ -182,8 +182,9 @@ module sop_host_seq
   end
 
   sop_fifo #(
-      .WIDTH($bits(desc_entry_t)),
-      .DEPTH(DESC_DEPTH)
+      .WIDTH ($bits(desc_entry_t)),
+      .DEPTH (DESC_DEPTH),
+      .IN_RAM(1'b1)
   ) u_desc_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -366,7 +367,6 @@ module sop_host_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r      <= 1'b0;
-      cand_job_r        <= '0;
       cand_accept_r     <= 1'b0;
       cand_has_packet_r <= 1'b0;
       cand_buf_r        <= '0;
@@ -378,14 +378,12 @@ module sop_host_seq
       dec_busy_r        <= 1'b0;
       dec_start_r       <= 1'b0;
       dec_buf_r         <= '0;
-      dec_job_r         <= '0;
       cycles_r          <= '0;
       for (int b = 0; b < NUM_BUFS; b++) begin
         buf_state_r[b] <= BUF_FREE;
       end
     end else begin
       cand_valid_r      <= cand_valid_nxt;
-      cand_job_r        <= cand_job_nxt;
       cand_accept_r     <= cand_accept_nxt;
       cand_has_packet_r <= cand_has_packet_nxt;
       cand_buf_r        <= cand_buf_nxt;
@@ -397,12 +395,17 @@ module sop_host_seq
       dec_busy_r        <= dec_busy_nxt;
       dec_start_r       <= dec_start_nxt;
       dec_buf_r         <= dec_buf_nxt;
-      dec_job_r         <= dec_job_nxt;
       cycles_r          <= cycles_nxt;
       for (int b = 0; b < NUM_BUFS; b++) begin
         buf_state_r[b] <= buf_state_nxt[b];
       end
     end
+  end
+
+  // job fields are loaded before they are used
+  always_ff @(posedge i_clk) begin
+    cand_job_r <= cand_job_nxt;
+    dec_job_r  <= dec_job_nxt;
   end
 
   // load commands
