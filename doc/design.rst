@@ -164,3 +164,144 @@ from K-1 down to 0, starting at the winner slot, and sets bit j of the payload
 to the slot's bit before following its parent pointer. ``dec_done`` pulses once
 per decode with ``dec_status``, ``dec_metric`` and ``dec_payload`` (bit j is
 payload bit a_j). For fail and early stop the metric and payload are zero.
+
+Storage
+-------
+
+Every RAM sits behind ``sop_ram_1r1w`` or ``sop_ram_1rw``. In simulation the
+wrappers hold a behavioural array written in the project, and with
+``SOP_ASAP7_MACROS`` defined they instantiate the ASAP7 macros. A read and a
+write of one address in one cycle is not allowed (the wrapper asserts it),
+because the macro returns undefined data then.
+
+===================== ================================ ===== ====================
+Storage               Organization                     Port  ASAP7 macro
+===================== ================================ ===== ====================
+channel buffers       2 buffers x 2 halves x 32 x 64   1R1W  4 fakeregfile_64x64
+internal LLR banks    8 slots x 2 halves x 32 x 64     1R1W  16 fakeregfile_64x64
+pi(k) tables          2 x 21 x 64 (8 entries a word)   1R1W  1 fakeregfile_64x64
+survivor history      256 x 32 (140 used)              1RW   1 fakeram7_256x32
+payload index of rows 256 x 8 (140 used)               1RW   1 fakeram_512x8
+flop LLR levels 1-3   8 rows x 14 LLRs                 flops row-gated
+partial sums          8 rows x 255 bits                flops byte-gated
+descriptor queue      16 x 56 bits                     flops row-gated
+===================== ================================ ===== ====================
+
+Row-written flop arrays are clocked through ``sop_clock_gate`` (a latch-based
+gate in simulation, ``ICGx1_ASAP7_75t_R`` in synthesis), which removes the hold
+multiplexer of every flop.
+
+Load stage
+----------
+
+``sop_ratercv`` turns every beat into a chunk of eight recovered positions in
+y order. Repetition folds beat k onto chunk k mod N/8 by reading the stored
+word and adding with saturation. Puncturing shifts the stream by N - E
+positions and shortening pads it, and the zero or +127 chunks are written in
+cycles without an incoming beat, so the first beat is accepted within two
+cycles of the command. A chunk of eight y positions lands in one word for
+N >= 256, because a sub-block then holds at least eight positions. For N <= 128
+a chunk splits into two, four or eight lane-masked pieces written one per
+cycle. Lanes at index E or above are masked. A read of the word being written
+in the same cycle is skipped and the written word is forwarded instead.
+
+``sop_pattern`` walks ``RELIABILITY`` eight entries per cycle from the most
+reliable end, counts the eligible u indices and records the rank at which the
+count reaches K + 24. Eligibility is computed from the index with the inverse
+sub-block pattern. In the same setup the 164-entry CRC interleaver table is
+filtered eight entries per cycle and packed into the pi(k) table. Setup takes
+at most 68 cycles (unit test). During a decode a three-stage pipeline and a
+four-entry FIFO produce one leaf type per cycle. Each pi(k) word is read one
+cycle before the leaf that needs it.
+
+Tree walk
+---------
+
+``sop_scu`` walks the SC tree in the standard order. An operation at level s
+reads word c of both halves of level s and produces word c of level s - 1 for
+all eight slots in lockstep, in max(1, 2^(s-4)) cycles. Each slot has eight
+f/g elements. Internal LLRs are stored in sign-magnitude form, which shrinks
+the f element to a comparator and a multiplexer, and the leaf LLR is converted
+back to two's complement at the leaf event.
+
+The schedule has an issue stage and a compute stage. Bank and channel reads
+are issued in the issue stage, and in the compute stage the data passes the
+8-to-1 crossbar, the partial-sum XOR and the f/g elements into the bank write
+port or the flop levels. Flop levels are read in the compute stage, so only an
+operation at level 5, whose result the next operation reads from a bank, needs
+a read-after-write bubble (32 at N = 512). A frozen leaf costs no cycle, a CRC
+leaf costs one and a payload leaf costs the survivor latency of
+``sop_select`` plus one.
+
+The cycles from ``dec_start`` to ``tree_done`` are
+
+.. code-block:: none
+
+   (N/8)(n + 11) + N/16 + P(d + 1) + C + 4 - x
+
+where n = log2 N, P is the number of payload leaves, C the number of CRC
+leaves, d the survivor latency (3) and x is 0, 1 or 2 when the last leaf is
+frozen, CRC or payload. The fixed part is 66, 140, 296, 624 and 1,312 cycles
+for N = 32 to 512. At N = 512 with K = 140 the walk takes at most 1,900 cycles.
+
+Lazy copy and partial sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot l reads level s from row R[l][s] and always writes its own row, after
+``ptr_set`` has pointed R[l][s-1] at itself. A survivor update copies the whole
+pointer row of the parent. Because every slot writes level s - 1 in the same
+operation, a live path never writes a row that another live path still reads.
+``sop_scu`` asserts this one cycle after every write, when the pointer update
+of that edge is visible.
+
+Row l holds beta_left[j] for levels 0 to n - 2, the re-encoded bits of the
+last left child at level j. A g operation at level s + 1 forms eight bits of
+beta(s) per cycle as the slot's last leaf bit XORed with the bits of the lower
+levels selected by the bit pattern of the position, reading each level through
+R[l][j], and writes them into its own row in the same cycle.
+
+List selection
+--------------
+
+``sop_select`` keeps a 12-bit metric, a live bit and an order value per slot.
+At a payload leaf the charged metric sat(PM + \|LLR\|) is computed in the leaf
+cycle and registered. The 16 children then pass the unordered network of the
+reference paper ("Efficient Sorting Architecture for Successive-Cancellation
+List Decoding of Polar Codes", section III and Figure 3): two bitonic sorters
+without their first stage, one ascending and one descending, and a final
+compare-select stage, 48 cells in six stages at L = 8. Sibling pairs that the
+dropped stage would have sorted descending enter charged child first. The key
+is (dead, metric, candidate index), and the parent slot and bit ride along.
+Registers after stage 2 and after the final stage give ``surv_valid`` three
+cycles after the leaf. Network output s becomes slot s, and its new order
+value is the rank of its candidate index among the eight survivors.
+
+CRC and winner
+--------------
+
+``sop_crc`` holds the 24-bit syndrome of every slot. The column of a payload
+leaf is looked up at the leaf event and applied at the survivor update. A CRC
+leaf kills in the next cycle. The winner is picked two cycles after
+``tree_done`` by a pipelined comparison of (metric, order) over the passing
+slots.
+
+Traceback
+---------
+
+``sop_pathmem`` reads history rows from K - 1 down to 0. The read address is
+the row counter, and only the field select depends on the previous row, so
+one row is read per cycle. ``dec_done`` follows K + 3 cycles after a pass
+outcome and one cycle after a fail or early stop.
+
+Host
+----
+
+``sop_host`` computes N and the mode at the head of the descriptor queue and
+registers them into the load slot. The sequencer offers one candidate at a
+time to the load stage, keeps the state of both buffers and an in-order ready
+queue of four entries (decode entries and result-only tokens), and starts a
+decode only when the decoder is idle and the result queue has room. The
+result queue holds two results, and the formatter has a registered output
+stage. AXI4-Lite writes and reads each take at most one transfer every two
+cycles. Address bits [1:0] are ignored.
+
