@@ -35,10 +35,14 @@ module sop_pathmem
   localparam int ENTRY_W = SLOT_W + 1;
   localparam int ENTRY_BIT = 0;
   localparam int ENTRY_PARENT_LSB = 1;
+  localparam int INDEX_LOW_W = 4;
+  localparam int INDEX_LOW_SIZE = 2 ** INDEX_LOW_W;
+  localparam int INDEX_HIGH_SIZE = (K_MAX + INDEX_LOW_SIZE - 1) / INDEX_LOW_SIZE;
 
-  row_ptr_t row_ptr_r;
-  row_ptr_t row_ptr_nxt;
-  row_ptr_t row_ptr_home;
+  row_ptr_t row_ptr;
+  row_ptr_t row_ptr_copy;
+  logic [N_LOG_MAX-1:0][L-1:0][SLOT_W-1:0] level_ptr;
+  logic ptr_copy;
 
   logic [KC_W-1:0] index_r;
   logic [KC_W-1:0] index_nxt;
@@ -74,31 +78,54 @@ module sop_pathmem
   logic [METRIC_W-1:0] metric_nxt;
   logic [K_MAX-1:0] payload_r;
   logic [K_MAX-1:0] payload_nxt;
+  logic [INDEX_HIGH_SIZE-1:0] index_high;
+  logic [INDEX_LOW_SIZE-1:0] index_low;
 
-  // row pointers
+  // survivor copy of the row pointers
+  assign ptr_copy = i_surv_valid && !i_dec_start;
+
   always_comb begin
-    for (int l = 0; l < L; l++) begin
-      for (int v = 0; v < N_LOG_MAX; v++) begin
-        row_ptr_home[l][v] = SLOT_W'(l);
+    row_ptr_copy = '0;
+    for (int s = 0; s < L; s++) begin
+      for (int p = 0; p < L; p++) begin
+        if (i_surv_parent[s] == SLOT_W'(p)) begin
+          row_ptr_copy[s] = row_ptr_copy[s] | row_ptr[p];
+        end
       end
     end
   end
 
-  always_comb begin
-    row_ptr_nxt = row_ptr_r;
-    if (i_dec_start) begin
-      row_ptr_nxt = row_ptr_home;
-    end else if (i_surv_valid) begin
-      for (int s = 0; s < L; s++) begin
-        row_ptr_nxt[s] = row_ptr_r[i_surv_parent[s]];
-      end
-    end else if (i_ptr_set_valid) begin
+  // row pointers, one clock gate per level
+  // a start, and a set of the level, both load the home pointers
+  for (genvar v = 0; v < N_LOG_MAX; v++) begin : g_level
+    logic level_en;
+    logic level_clk;
+
+    assign level_en = i_dec_start || i_surv_valid
+        || (i_ptr_set_valid && i_ptr_set_level == N_LOG_W'(v));
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (level_en),
+        .i_test_en(1'b0),
+        .o_clk    (level_clk)
+    );
+
+    logic [L-1:0][SLOT_W-1:0] level_r;
+
+    always_ff @(posedge level_clk) begin
       for (int l = 0; l < L; l++) begin
-        for (int v = 0; v < N_LOG_MAX; v++) begin
-          if (int'(i_ptr_set_level) == v) begin
-            row_ptr_nxt[l][v] = SLOT_W'(l);
-          end
-        end
+        level_r[l] <= ptr_copy ? row_ptr_copy[l][v] : SLOT_W'(l);
+      end
+    end
+
+    assign level_ptr[v] = level_r;
+  end
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int v = 0; v < N_LOG_MAX; v++) begin
+        row_ptr[l][v] = level_ptr[v][l];
       end
     end
   end
@@ -180,6 +207,16 @@ module sop_pathmem
     end
   end
 
+  // payload bit select in two decoded halves of the index
+  always_comb begin
+    for (int h = 0; h < INDEX_HIGH_SIZE; h++) begin
+      index_high[h] = write_index_r[KC_W-1:INDEX_LOW_W] == (KC_W - INDEX_LOW_W)'(h);
+    end
+    for (int l = 0; l < INDEX_LOW_SIZE; l++) begin
+      index_low[l] = write_index_r[INDEX_LOW_W-1:0] == INDEX_LOW_W'(l);
+    end
+  end
+
   // payload and result
   always_comb begin
     payload_nxt = payload_r;
@@ -193,7 +230,7 @@ module sop_pathmem
       done_nxt    = !traceback_start;
     end else if (write_valid_r) begin
       for (int b = 0; b < K_MAX; b++) begin
-        if (int'(write_index_r) == b) begin
+        if (index_high[b/INDEX_LOW_SIZE] && index_low[b%INDEX_LOW_SIZE]) begin
           payload_nxt[b] = write_bit_r;
         end
       end
@@ -203,7 +240,6 @@ module sop_pathmem
   // control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      row_ptr_r     <= row_ptr_home;
       row_r         <= '0;
       read_active_r <= 1'b0;
       data_valid_r  <= 1'b0;
@@ -211,11 +247,7 @@ module sop_pathmem
       write_valid_r <= 1'b0;
       write_last_r  <= 1'b0;
       done_r        <= 1'b0;
-      status_r      <= ST_FAIL;
-      metric_r      <= '0;
-      payload_r     <= '0;
     end else begin
-      row_ptr_r     <= row_ptr_nxt;
       row_r         <= row_nxt;
       read_active_r <= read_active_nxt;
       data_valid_r  <= read_active_r;
@@ -223,21 +255,21 @@ module sop_pathmem
       write_valid_r <= data_valid_r;
       write_last_r  <= data_last_r;
       done_r        <= done_nxt;
-      status_r      <= status_nxt;
-      metric_r      <= metric_nxt;
-      payload_r     <= payload_nxt;
     end
   end
 
-  // datapath registers
+  // the result is set at every outcome
   always_ff @(posedge i_clk) begin
+    status_r      <= status_nxt;
+    metric_r      <= metric_nxt;
+    payload_r     <= payload_nxt;
     index_r       <= index_nxt;
     slot_r        <= slot_nxt;
     write_index_r <= index_rd_data;
     write_bit_r   <= entry[ENTRY_BIT];
   end
 
-  assign o_row_ptr     = row_ptr_r;
+  assign o_row_ptr     = row_ptr;
   assign o_dec_done    = done_r;
   assign o_dec_status  = status_r;
   assign o_dec_metric  = metric_r;
