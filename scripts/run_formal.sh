@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# usage: scripts/run_formal.sh <build-dir>
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$(mkdir -p "${1:-$root/build}" && cd "${1:-$root/build}" && pwd)/formal
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+# value of an sby option, optionally for one task
+sby_option() {
+  local file=$1 key=$2 task=${3:-}
+  if [[ -n "$task" ]] && grep -qE "^$task: *$key " "$file"; then
+    sed -nE "s/^$task: *$key +//p" "$file" | head -n 1
+  else
+    sed -nE "s/^$key +//p" "$file" | head -n 1
+  fi
+}
+
+# check name, description, time limit in seconds, success pattern, command
+check() {
+  local name=$1 what=$2 limit=$3 pattern=$4
+  shift 4
+  local log="$build/$name.log"
+  local status=0
+  timeout "$limit" "$@" >"$log" 2>&1 || status=$?
+  if [[ $status -eq 0 ]] && grep -qE "$pattern" "$log"; then
+    echo "PASS $name ($what)"
+    passed=$((passed + 1))
+  else
+    if [[ $status -eq 124 ]]; then
+      what="$what, timed out after ${limit} s"
+    fi
+    echo "FAIL $name ($what, log $log)"
+    failed=$((failed + 1))
+  fi
+}
+
+net_sby="$root/dv/formal/select_net/select_net.sby"
+own_sby="$root/dv/formal/ownership/ownership.sby"
+cycles=$(sed -nE 's/.*localparam int CYCLES = ([0-9]+);.*/\1/p' "$root/dv/formal/ownership/tb_ownership.sv")
+
+check select_net \
+  "$(sby_option "$net_sby" mode), depth $(sby_option "$net_sby" depth), L = 4, 4-bit metrics" \
+  240 'DONE \(PASS' \
+  bash "$root/dv/formal/select_net/run.sh" "$build"
+
+check ownership \
+  "$(sby_option "$own_sby" mode prove) by k-induction, depth $(sby_option "$own_sby" depth prove) half-cycle steps, N = 32" \
+  180 'DONE \(PASS' \
+  bash "$root/dv/formal/ownership/run.sh" "$build" prove
+
+check ownership_cover \
+  "$(sby_option "$own_sby" mode cover), depth $(sby_option "$own_sby" depth cover) half-cycle steps, shared-row reads reached" \
+  180 'DONE \(PASS' \
+  bash "$root/dv/formal/ownership/run.sh" "$build" cover
+
+check ownership_sva \
+  "Verilator concurrent assertions, ${cycles} random cycles" \
+  240 '^PASS$' \
+  bash "$root/dv/formal/ownership/run.sh" "$build" sim
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
