@@ -38,6 +38,7 @@ module sop_scu
   localparam int FIRST_BANK_LEVEL = 4;
   localparam int BUBBLE_LEVEL = 5;
   localparam int TAIL_W = 2;
+  localparam int PSUM_LEVELS = N_LOG_MAX - 1;
   // a frozen or crc last leaf at issue cycle t ends the tree at t + 4
   localparam logic [TAIL_W-1:0] TAIL_CYCLES = 2'd2;
 
@@ -103,6 +104,8 @@ module sop_scu
   word_t pe_out[L];
   logic [L-1:0][WORD_W-1:0] wr_data;
   logic [N_LOG_W-1:0] cmp_dest_level;
+  logic [L-1:0][L-1:0] llr_sel;
+  logic [L-1:0][PSUM_LEVELS-1:0][L-1:0] psum_sel;
 
   // leaf stage
   logic leaf_valid_r;
@@ -124,9 +127,23 @@ module sop_scu
     return count;
   endfunction
 
-  // words of a level half start at 2^(level-4) - 1 in every bank
+  // words of a level half start at 2^(level-4) in every bank, so a word index is ored in
   function automatic logic [BANK_ADDR_W-1:0] bank_base(logic [N_LOG_W-1:0] level);
-    return BANK_ADDR_W'((1 << (int'(level) - FIRST_BANK_LEVEL)) - 1);
+    return BANK_ADDR_W'(1 << (int'(level) - FIRST_BANK_LEVEL));
+  endfunction
+
+  // ripple increment, because the flow maps a negation to a prefix tree
+  function automatic logic [LLR_W-1:0] to_twos_complement(logic [LLR_W-1:0] value);
+    logic [LLR_W-1:0] flipped;
+    logic [LLR_W-1:0] result;
+    logic carry;
+    flipped = {1'b0, value[LLR_W-2:0]} ^ {LLR_W{value[LLR_W-1]}};
+    carry   = value[LLR_W-1];
+    for (int i = 0; i < LLR_W; i++) begin
+      result[i] = flipped[i] ^ carry;
+      carry = flipped[i] & carry;
+    end
+    return result;
   endfunction
 
   // issue decode
@@ -165,7 +182,7 @@ module sop_scu
   always_comb begin
     rd_addr = '0;
     if (level_r >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
-      rd_addr = bank_base(level_r) + BANK_ADDR_W'(word_r);
+      rd_addr = bank_base(level_r) | BANK_ADDR_W'(word_r);
     end
   end
 
@@ -174,8 +191,8 @@ module sop_scu
     wr_addr = '0;
     if (dest_level >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
       wr_hi = word_r[WORD_BITS'(dest_level-N_LOG_W'(FIRST_BANK_LEVEL))];
-      wr_addr = bank_base(dest_level) +
-          (BANK_ADDR_W'(word_r) & (BANK_ADDR_W'(bank_base(dest_level))));
+      wr_addr = bank_base(dest_level) |
+          (BANK_ADDR_W'(word_r) & (bank_base(dest_level) - BANK_ADDR_W'(1)));
     end
   end
 
@@ -304,6 +321,18 @@ module sop_scu
   assign o_chan_rd_addr = word_r;
   assign o_leaf_type_pop = issue && leaf_op;
 
+  // one-hot row selects, the channel level takes row 0
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int r = 0; r < L; r++) begin
+        llr_sel[l][r] = cmp_chan_r ? (r == 0) : (i_row_ptr[l][cmp_level_r] == SLOT_W'(r));
+        for (int j = 0; j < PSUM_LEVELS; j++) begin
+          psum_sel[l][j][r] = (i_row_ptr[l][j] == SLOT_W'(r));
+        end
+      end
+    end
+  end
+
   sop_scu_llrmem u_llrmem (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -313,7 +342,7 @@ module sop_scu
       .i_src_level(cmp_level_r),
       .i_chan_lo  (i_chan_rd_data_lo),
       .i_chan_hi  (i_chan_rd_data_hi),
-      .i_row_ptr  (i_row_ptr),
+      .i_row_sel  (llr_sel),
       .o_src_lo   (src_lo),
       .o_src_hi   (src_hi),
       .i_wr_en    (cmp_valid_r),
@@ -326,14 +355,17 @@ module sop_scu
   assign cmp_dest_level = cmp_level_r - N_LOG_W'(1);
 
   sop_scu_psum u_psum (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (cmp_valid_r && cmp_g_op_r),
-      .i_level  (cmp_dest_level),
-      .i_word   (cmp_word_r),
-      .i_row_ptr(i_row_ptr),
-      .i_u_last (u_last_r),
-      .o_beta   (beta)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (cmp_valid_r && cmp_g_op_r),
+      .i_level   (cmp_dest_level),
+      .i_word    (cmp_word_r),
+      .i_row_sel (psum_sel),
+      .i_u_last  (u_last_r),
+      .i_rd_en   (issue && g_op_r),
+      .i_rd_level(dest_level),
+      .i_rd_word (word_r[CHAN_ADDR_W-2:0]),
+      .o_beta    (beta)
   );
 
   // f/g elements, eight per slot
@@ -357,8 +389,7 @@ module sop_scu
   // leaf events and last leaf bits, a negative zero leaves as zero
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      leaf_twos[l] = pe_out[l][0][LLR_W-1] ? -{1'b0, pe_out[l][0][LLR_W-2:0]}
-                                           : {1'b0, pe_out[l][0][LLR_W-2:0]};
+      leaf_twos[l] = to_twos_complement(pe_out[l][0]);
     end
   end
 

@@ -7,13 +7,13 @@ module sop_scu_llrmem
     input logic                   i_rd_en,
     input logic [BANK_ADDR_W-1:0] i_rd_addr,
 
-    input  logic                               i_src_chan,
-    input  logic     [N_LOG_W-1:0]             i_src_level,
-    input  logic     [ WORD_W-1:0]             i_chan_lo,
-    input  logic     [ WORD_W-1:0]             i_chan_hi,
-    input  row_ptr_t                           i_row_ptr,
-    output logic     [      L-1:0][WORD_W-1:0] o_src_lo,
-    output logic     [      L-1:0][WORD_W-1:0] o_src_hi,
+    input  logic                           i_src_chan,
+    input  logic [N_LOG_W-1:0]             i_src_level,
+    input  logic [ WORD_W-1:0]             i_chan_lo,
+    input  logic [ WORD_W-1:0]             i_chan_hi,
+    input  logic [      L-1:0][     L-1:0] i_row_sel,
+    output logic [      L-1:0][WORD_W-1:0] o_src_lo,
+    output logic [      L-1:0][WORD_W-1:0] o_src_hi,
 
     input logic                               i_wr_en,
     input logic [    N_LOG_W-1:0]             i_wr_level,
@@ -39,15 +39,22 @@ module sop_scu_llrmem
   word_t row_hi[L];
   logic bank_wr;
   logic [FIRST_BANK_LEVEL-1:1] level_clk;
-  logic [L-1:0][L-1:0] row_sel;
   word_t xbar_lo[L];
   word_t xbar_hi[L];
   word_t chan_lo;
   word_t chan_hi;
 
+  // ripple increment, because the flow maps a negation to a prefix tree
   function automatic logic [LLR_W-1:0] to_sign_magnitude(logic [LLR_W-1:0] value);
+    logic [LLR_W-2:0] flipped;
     logic [LLR_W-2:0] magnitude;
-    magnitude = value[LLR_W-1] ? (LLR_W - 1)'(-value) : value[LLR_W-2:0];
+    logic carry;
+    flipped = value[LLR_W-2:0] ^ {(LLR_W - 1) {value[LLR_W-1]}};
+    carry   = value[LLR_W-1];
+    for (int i = 0; i < LLR_W - 1; i++) begin
+      magnitude[i] = flipped[i] ^ carry;
+      carry = flipped[i] & carry;
+    end
     return {value[LLR_W-1], magnitude};
   endfunction
 
@@ -115,11 +122,16 @@ module sop_scu_llrmem
   end
 
   // row sources, input pairs (i, i + half) in matching lanes
+  // the channel words enter through row 0, which every slot selects, to save a source mux per slot
   // lanes above the width of a flop level carry bank data, which the writes of that level drop
   always_comb begin
     for (int r = 0; r < L; r++) begin
       row_lo[r] = bank_lo_data[r];
       row_hi[r] = bank_hi_data[r];
+      if (r == 0 && i_src_chan) begin
+        row_lo[r] = chan_lo;
+        row_hi[r] = chan_hi;
+      end
       case (i_src_level)
         N_LOG_W'(1): begin
           row_lo[r][0] = level1_r[r][0];
@@ -138,23 +150,14 @@ module sop_scu_llrmem
     end
   end
 
-  // one-hot and-or crossbar on the row pointers
-  always_comb begin
-    for (int l = 0; l < L; l++) begin
-      row_sel[l] = '0;
-      for (int r = 0; r < L; r++) begin
-        row_sel[l][r] = (i_row_ptr[l][i_src_level] == SLOT_W'(r));
-      end
-    end
-  end
-
+  // one-hot and-or crossbar, with the selects decoded outside so that synthesis keeps the and-or form
   always_comb begin
     for (int l = 0; l < L; l++) begin
       xbar_lo[l] = '0;
       xbar_hi[l] = '0;
       for (int r = 0; r < L; r++) begin
-        xbar_lo[l] = xbar_lo[l] | (row_lo[r] & {WORD_W{row_sel[l][r]}});
-        xbar_hi[l] = xbar_hi[l] | (row_hi[r] & {WORD_W{row_sel[l][r]}});
+        xbar_lo[l] = xbar_lo[l] | (row_lo[r] & {WORD_W{i_row_sel[l][r]}});
+        xbar_hi[l] = xbar_hi[l] | (row_hi[r] & {WORD_W{i_row_sel[l][r]}});
       end
     end
   end
@@ -167,11 +170,10 @@ module sop_scu_llrmem
     end
   end
 
-  // the channel buffer is shared by every slot
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      o_src_lo[l] = i_src_chan ? chan_lo : xbar_lo[l];
-      o_src_hi[l] = i_src_chan ? chan_hi : xbar_hi[l];
+      o_src_lo[l] = xbar_lo[l];
+      o_src_hi[l] = xbar_hi[l];
     end
   end
 

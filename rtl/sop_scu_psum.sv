@@ -4,11 +4,15 @@ module sop_scu_psum
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_valid,
-    input logic     [    N_LOG_W-1:0] i_level,
-    input logic     [CHAN_ADDR_W-1:0] i_word,
-    input row_ptr_t                   i_row_ptr,
-    input logic     [          L-1:0] i_u_last,
+    input logic                                         i_valid,
+    input logic [    N_LOG_W-1:0]                       i_level,
+    input logic [CHAN_ADDR_W-1:0]                       i_word,
+    input logic [          L-1:0][N_LOG_MAX-2:0][L-1:0] i_row_sel,
+    input logic [          L-1:0]                       i_u_last,
+
+    input logic                   i_rd_en,
+    input logic [    N_LOG_W-1:0] i_rd_level,
+    input logic [CHAN_ADDR_W-2:0] i_rd_word,
 
     output logic [L-1:0][LANES-1:0] o_beta
 );
@@ -16,7 +20,9 @@ module sop_scu_psum
   localparam int LANE_BITS = 3;
   localparam int STORED_LEVELS = N_LOG_MAX - 1;
   localparam int FIRST_BYTE_LEVEL = LANE_BITS;
-  localparam int BYTES = (1 << (STORED_LEVELS - FIRST_BYTE_LEVEL)) - 1;
+  localparam int FIRST_RAM_LEVEL = 6;
+  localparam int BYTES = (1 << (FIRST_RAM_LEVEL - FIRST_BYTE_LEVEL)) - 1;
+  localparam int RAM_LEVELS = STORED_LEVELS - FIRST_RAM_LEVEL;
 
   logic beta0_r[L];
   logic [1:0] beta1_r[L];
@@ -29,6 +35,8 @@ module sop_scu_psum
   logic [3:0] slot_beta2[L];
   logic [STORED_LEVELS-1:0] level_below;
   logic [BYTES-1:0] byte_hit;
+  logic [BYTES-1:0] byte_take;
+  logic [L-1:0][LANES-1:0] ram_data[RAM_LEVELS];
   logic [FIRST_BYTE_LEVEL-1:0] small_en;
   logic [FIRST_BYTE_LEVEL-1:0] small_clk;
 
@@ -40,7 +48,7 @@ module sop_scu_psum
   function automatic int byte_level(int index);
     int level;
     level = FIRST_BYTE_LEVEL;
-    for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
+    for (int j = FIRST_BYTE_LEVEL; j < FIRST_RAM_LEVEL; j++) begin
       if (index >= byte_base(j)) begin
         level = j;
       end
@@ -54,7 +62,8 @@ module sop_scu_psum
     end
   end
 
-  // word select inside every row, then the row crossbar per slot
+  // word select inside every row, then the one-hot row crossbar per slot
+  // a level that does not take part reads as zero, so the xor trees need no masks
   always_comb begin
     for (int r = 0; r < L; r++) begin
       for (int j = 0; j < STORED_LEVELS; j++) begin
@@ -62,7 +71,12 @@ module sop_scu_psum
       end
       for (int b = 0; b < BYTES; b++) begin
         row_byte[r][byte_level(b)] = row_byte[r][byte_level(b)] |
-            (beta_byte[b][r] & {LANES{byte_hit[b]}});
+            (beta_byte[b][r] & {LANES{byte_take[b]}});
+      end
+      for (int j = FIRST_RAM_LEVEL; j < STORED_LEVELS; j++) begin
+        if (level_below[j] && !i_word[j-FIRST_BYTE_LEVEL]) begin
+          row_byte[r][j] = ram_data[j-FIRST_RAM_LEVEL][r];
+        end
       end
     end
   end
@@ -76,12 +90,11 @@ module sop_scu_psum
         slot_byte[l][j] = '0;
       end
       for (int r = 0; r < L; r++) begin
-        slot_beta0[l] = slot_beta0[l] | (beta0_r[r] & (i_row_ptr[l][0] == SLOT_W'(r)));
-        slot_beta1[l] = slot_beta1[l] | (beta1_r[r] & {2{i_row_ptr[l][1] == SLOT_W'(r)}});
-        slot_beta2[l] = slot_beta2[l] | (beta2_r[r] & {4{i_row_ptr[l][2] == SLOT_W'(r)}});
+        slot_beta0[l] = slot_beta0[l] | (beta0_r[r] & i_row_sel[l][0][r]);
+        slot_beta1[l] = slot_beta1[l] | (beta1_r[r] & {2{i_row_sel[l][1][r]}});
+        slot_beta2[l] = slot_beta2[l] | (beta2_r[r] & {4{i_row_sel[l][2][r]}});
         for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
-          slot_byte[l][j] = slot_byte[l][j] |
-              (row_byte[r][j] & {LANES{i_row_ptr[l][j] == SLOT_W'(r)}});
+          slot_byte[l][j] = slot_byte[l][j] | (row_byte[r][j] & {LANES{i_row_sel[l][j][r]}});
         end
       end
     end
@@ -92,19 +105,17 @@ module sop_scu_psum
     for (int l = 0; l < L; l++) begin
       for (int k = 0; k < LANES; k++) begin
         o_beta[l][k] = i_u_last[l];
-        if (level_below[0] && !k[0]) begin
-          o_beta[l][k] = o_beta[l][k] ^ slot_beta0[l];
+        if (!k[0]) begin
+          o_beta[l][k] = o_beta[l][k] ^ (slot_beta0[l] & level_below[0]);
         end
-        if (level_below[1] && !k[1]) begin
-          o_beta[l][k] = o_beta[l][k] ^ slot_beta1[l][k%2];
+        if (!k[1]) begin
+          o_beta[l][k] = o_beta[l][k] ^ (slot_beta1[l][k%2] & level_below[1]);
         end
-        if (level_below[2] && !k[2]) begin
-          o_beta[l][k] = o_beta[l][k] ^ slot_beta2[l][k%4];
+        if (!k[2]) begin
+          o_beta[l][k] = o_beta[l][k] ^ (slot_beta2[l][k%4] & level_below[2]);
         end
         for (int j = FIRST_BYTE_LEVEL; j < STORED_LEVELS; j++) begin
-          if (level_below[j] && !i_word[j-FIRST_BYTE_LEVEL]) begin
-            o_beta[l][k] = o_beta[l][k] ^ slot_byte[l][j][k];
-          end
+          o_beta[l][k] = o_beta[l][k] ^ slot_byte[l][j][k];
         end
       end
     end
@@ -152,6 +163,7 @@ module sop_scu_psum
     logic [L-1:0][LANES-1:0] byte_r;
 
     assign byte_hit[b] = (i_word & CHAN_ADDR_W'(WORD_MASK)) == CHAN_ADDR_W'(OFFSET);
+    assign byte_take[b] = byte_hit[b] && level_below[LEVEL] && !i_word[LEVEL-FIRST_BYTE_LEVEL];
 
     // every slot stores its own new left level in its own row
     assign byte_en = i_valid && i_level == N_LOG_W'(LEVEL) && byte_hit[b];
@@ -168,6 +180,30 @@ module sop_scu_psum
     end
 
     assign beta_byte[b] = byte_r;
+  end
+
+  // The two largest levels are kept in macros, one per level, with every row in one 64-bit word.
+  // They are read a cycle ahead for the operation at issue. A level is never read while written,
+  // because a g operation writes only its own destination level and is followed by an f operation.
+  for (genvar v = 0; v < RAM_LEVELS; v++) begin : g_ram
+    localparam int LEVEL = FIRST_RAM_LEVEL + v;
+    localparam int DEPTH = 1 << (LEVEL - FIRST_BYTE_LEVEL);
+    localparam int ADDR_W = LEVEL - FIRST_BYTE_LEVEL;
+
+    sop_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (i_valid && i_level == N_LOG_W'(LEVEL)),
+        .i_wr_addr(i_word[ADDR_W-1:0]),
+        .i_wr_data(o_beta),
+        .i_wr_mask('1),
+        .i_rd_en  (i_rd_en && i_rd_level > N_LOG_W'(LEVEL)),
+        .i_rd_addr(i_rd_word[ADDR_W-1:0]),
+        .o_rd_data(ram_data[v])
+    );
   end
 
 `ifndef SYNTHESIS
