@@ -46,6 +46,9 @@ module sop_tb_cover
   logic llr_fire;
   logic res_fire;
 
+  // The trackers start from random values, so the reset points wait for the end
+  // of the first reset.
+  bit started;
   logic llr_open_r;
   logic llr_open_nxt;
   logic res_open_r;
@@ -85,6 +88,12 @@ module sop_tb_cover
 
     last_valid_nxt = last_valid_r || i_dec_start;
     last_n_log_nxt = i_dec_start ? i_dec_n_log : last_n_log_r;
+  end
+
+  initial begin
+    started = 1'b0;
+    do @(posedge i_clk); while (!i_rst_n);
+    started = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -219,10 +228,10 @@ module sop_tb_cover
 
   // reset is the event here, so these are not disabled by it
   c_reset_in_llr_packet :
-  cover property (@(posedge i_clk) !i_rst_n && llr_open_r);
+  cover property (@(posedge i_clk) started && !i_rst_n && llr_open_r);
 
   c_reset_in_result_packet :
-  cover property (@(posedge i_clk) !i_rst_n && res_open_r);
+  cover property (@(posedge i_clk) started && !i_rst_n && res_open_r);
 
   // decode
   c_n32_after_n512 :
