@@ -38,8 +38,41 @@ module sop_crc
   localparam int PAIRS = L / 2;
   localparam int FINALISTS = L / 4;
 
-  // columns past K_MAX - 1 are never addressed, so they are left out of the rom
-  localparam logic [CRC_LEN-1:0] COLUMN_ROM[K_MAX] = CRC_COLUMN[0:K_MAX-1];
+  // column d is looked up at d rounded down to a multiple of COLUMN_STRIDE and
+  // stepped on by the remainder
+  localparam int COLUMN_STRIDE = 8;
+  localparam int FINE_W = $clog2(COLUMN_STRIDE);
+  localparam int COARSE_ENTRIES = (K_MAX - 1) / COLUMN_STRIDE + 1;
+  localparam int COARSE_W = KC_W - FINE_W;
+
+  typedef logic [CRC_LEN-1:0] coarse_rom_t[COARSE_ENTRIES];
+
+  function automatic coarse_rom_t coarse_columns();
+    coarse_rom_t rom;
+    for (int c = 0; c < COARSE_ENTRIES; c++) begin
+      rom[c] = CRC_COLUMN[c*COLUMN_STRIDE];
+    end
+    return rom;
+  endfunction
+
+  localparam coarse_rom_t COARSE_ROM = coarse_columns();
+
+  // initial syndrome stepping
+  localparam int STEP_BITS = 8;
+  localparam int STEP_LOG = $clog2(STEP_BITS);
+  localparam int STEPS_W = K_W - STEP_LOG;
+  localparam logic [CRC_LEN-1:0] CRC_POLY = CRC_COLUMN[0];
+  localparam logic [CRC_LEN-1:0] ONES_ROM[STEP_BITS] = CRC_ONES[0:STEP_BITS-1];
+
+  // one more zero after the message, as a multiply by x modulo the generator
+  function automatic logic [CRC_LEN-1:0] crc_step(logic [CRC_LEN-1:0] value, int count);
+    logic [CRC_LEN-1:0] result;
+    result = value;
+    for (int z = 0; z < count; z++) begin
+      result = (result >> 1) ^ (result[0] ? CRC_POLY : '0);
+    end
+    return result;
+  endfunction
 
   // a key orders slots by (no pass, metric, order), smallest wins
   localparam int KEY_FAIL = KEY_W - 1;
@@ -54,10 +87,21 @@ module sop_crc
   logic tree_end;
 
   logic [KC_W-1:0] distance;
+  logic [COARSE_W-1:0] distance_coarse;
+  logic [FINE_W-1:0] distance_fine;
+  logic [CRC_LEN-1:0] column_stepped;
   logic [CRC_LEN-1:0] column_r;
   logic [CRC_LEN-1:0] column_nxt;
 
   logic [CRC_LEN-1:0] rnti_mask;
+  logic [CRC_LEN-1:0] ones_r;
+  logic [CRC_LEN-1:0] ones_nxt;
+  logic [CRC_LEN-1:0] ones_stepped;
+  logic [STEPS_W-1:0] steps_r;
+  logic [STEPS_W-1:0] steps_nxt;
+  logic init_busy_r;
+  logic init_busy_nxt;
+  logic [L-1:0][L-1:0] parent_hot;
   logic [PARITY_W-1:0] parity_index;
   logic [L-1:0] hard;
   logic [L-1:0][CRC_LEN-1:0] syndrome_r;
@@ -110,10 +154,22 @@ module sop_crc
   // K - 1 - j is formed as K + ~j, which needs one adder instead of two.
   assign distance = KC_W'(i_dec_k) + ~i_leaf_type.index;
 
+  assign distance_coarse = distance[KC_W-1:FINE_W];
+  assign distance_fine = distance[FINE_W-1:0];
+
+  always_comb begin
+    column_stepped = COARSE_ROM[distance_coarse];
+    for (int b = FINE_W - 1; b >= 0; b--) begin
+      if (distance_fine[b]) begin
+        column_stepped = crc_step(column_stepped, 1 << b);
+      end
+    end
+  end
+
   always_comb begin
     column_nxt = column_r;
     if (leaf_payload) begin
-      column_nxt = COLUMN_ROM[distance];
+      column_nxt = column_stepped;
     end
   end
 
@@ -122,6 +178,28 @@ module sop_crc
     rnti_mask = '0;
     for (int b = 0; b < RNTI_W; b++) begin
       rnti_mask[CRC_LEN-1-b] = i_dec_rnti[b];
+    end
+  end
+
+  // initial syndrome
+  // Only CRC_ONES[K mod 8] is stored, and the other zeros are shifted in eight a
+  // cycle while every syndrome is rewritten. This needs the first leaf no earlier
+  // than K / 8 + 1 cycles after the start, which the tree walk gives at every N
+  // (N = 32 carries at most 8 payload bits and reaches its first leaf in 6).
+  assign ones_stepped = crc_step(ones_r, STEP_BITS);
+
+  always_comb begin
+    ones_nxt = ones_r;
+    steps_nxt = steps_r;
+    init_busy_nxt = init_busy_r;
+    if (i_dec_start) begin
+      ones_nxt = ONES_ROM[i_dec_k[STEP_LOG-1:0]];
+      steps_nxt = i_dec_k[K_W-1:STEP_LOG];
+      init_busy_nxt = i_dec_k[K_W-1:STEP_LOG] != '0;
+    end else if (init_busy_r) begin
+      ones_nxt = ones_stepped;
+      steps_nxt = steps_r - 1'b1;
+      init_busy_nxt = steps_r != STEPS_W'(1);
     end
   end
 
@@ -134,15 +212,29 @@ module sop_crc
     end
   end
 
+  // the survivor copy is an and-or over a one-hot parent, which is about half
+  // the size of a binary mux tree on 192 bits
+  always_comb begin
+    for (int s = 0; s < L; s++) begin
+      for (int l = 0; l < L; l++) begin
+        parent_hot[s][l] = i_surv_parent[s] == SLOT_W'(l);
+      end
+    end
+  end
+
   always_comb begin
     syndrome_nxt = syndrome_r;
-    if (i_dec_start) begin
+    if (i_dec_start || init_busy_r) begin
       for (int l = 0; l < L; l++) begin
-        syndrome_nxt[l] = CRC_ONES[i_dec_k] ^ rnti_mask;
+        syndrome_nxt[l] = ones_nxt ^ rnti_mask;
       end
     end else if (surv_update) begin
       for (int s = 0; s < L; s++) begin
-        syndrome_nxt[s] = syndrome_r[i_surv_parent[s]] ^ (i_surv_bit[s] ? column_r : '0);
+        syndrome_nxt[s] = '0;
+        for (int l = 0; l < L; l++) begin
+          syndrome_nxt[s] = syndrome_nxt[s] | (parent_hot[s][l] ? syndrome_r[l] : '0);
+        end
+        syndrome_nxt[s] = syndrome_nxt[s] ^ (i_surv_bit[s] ? column_r : '0);
       end
     end else if (leaf_crc) begin
       for (int l = 0; l < L; l++) begin
@@ -230,6 +322,8 @@ module sop_crc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r        <= 1'b0;
+      init_busy_r      <= 1'b0;
+      steps_r          <= '0;
       kill_valid_r     <= 1'b0;
       kill_r           <= '0;
       early_stop_r     <= 1'b0;
@@ -240,6 +334,8 @@ module sop_crc
       outcome_metric_r <= '0;
     end else begin
       running_r        <= running_nxt;
+      init_busy_r      <= init_busy_nxt;
+      steps_r          <= steps_nxt;
       kill_valid_r     <= leaf_crc;
       kill_r           <= kill_nxt;
       early_stop_r     <= early_stop_nxt;
@@ -254,6 +350,7 @@ module sop_crc
   // datapath registers
   always_ff @(posedge i_clk) begin
     syndrome_r <= syndrome_nxt;
+    ones_r     <= ones_nxt;
     column_r   <= column_nxt;
     pass_r     <= pass_nxt;
   end
@@ -307,6 +404,9 @@ module sop_crc
   a_crc_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       leaf_crc |-> int'(i_leaf_type.index) < CRC_LEN);
+  a_coarse_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leaf_payload |-> int'(distance_coarse) < COARSE_ENTRIES);
   a_payload_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       leaf_payload |-> i_leaf_type.index < KC_W'(i_dec_k));
@@ -315,6 +415,11 @@ module sop_crc
       i_dec_start |-> i_dec_k >= K_W'(K_MIN) && i_dec_k <= K_W'(K_MAX));
   a_surv_apart_from_crc_leaf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(surv_update && leaf_crc));
+  a_no_leaf_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_busy_r |-> !leaf_crc && !surv_update && !tree_end);
+  a_rnti_stable_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> $stable(i_dec_rnti));
   a_metric_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_valid_r |-> $stable(i_metric));
   a_order_stable :
