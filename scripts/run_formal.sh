@@ -41,6 +41,7 @@ check() {
 net_sby="$root/dv/formal/select_net/select_net.sby"
 own_sby="$root/dv/formal/ownership/ownership.sby"
 cycles=$(sed -nE 's/.*localparam int CYCLES = ([0-9]+);.*/\1/p' "$root/dv/formal/ownership/tb_ownership.sv")
+scu_cycles=$(sed -nE 's/.*localparam int CYCLES = ([0-9]+);.*/\1/p' "$root/dv/formal/ownership/tb_ownership_scu.sv")
 
 check select_net \
   "$(sby_option "$net_sby" mode), depth $(sby_option "$net_sby" depth), L = 4, 4-bit metrics" \
@@ -61,6 +62,11 @@ check ownership_sva \
   "Verilator concurrent assertions, ${cycles} random cycles" \
   240 '^PASS$' \
   bash "$root/dv/formal/ownership/run.sh" "$build" sim
+
+check ownership_scu \
+  "Verilator, sop_scu and sop_pathmem against eager-copy versions, ${scu_cycles} random cycles, N = 32 to 512" \
+  240 '^PASS$' \
+  bash "$root/dv/formal/ownership/run.sh" "$build" scu
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
