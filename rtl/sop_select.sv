@@ -30,8 +30,9 @@ module sop_select
   localparam int PAYLOAD_W = SLOT_W + 1;
   localparam int MAGNITUDE_W = LLR_W;
 
-  // register after sort stage 2 and after the compare-select (stage 5)
-  localparam logic [31:0] NET_PIPE_AFTER = 32'h0000_0024;
+  // the only pipeline register sits after sort stage 2, so survivors come one
+  // cycle after the leaf
+  localparam logic [31:0] NET_PIPE_AFTER = 32'h0000_0004;
 
   typedef struct packed {
     logic [SLOT_W-1:0] parent;
@@ -47,11 +48,9 @@ module sop_select
 
   logic                                      frozen_leaf;
   logic                                      payload_leaf;
-  logic                                      payload_leaf_r;
+  logic                                      net_start;
   metric_vec_t                               charged;
-  metric_vec_t                               charged_r;
   logic        [       L-1:0]                hard;
-  logic        [       L-1:0]                hard_r;
 
   logic        [CHILDREN-1:0]                child_dead;
   logic        [CHILDREN-1:0][ METRIC_W-1:0] child_metric;
@@ -63,35 +62,23 @@ module sop_select
   logic        [       L-1:0][ METRIC_W-1:0] surv_metric;
   logic        [       L-1:0][  INDEX_W-1:0] surv_index;
   logic        [       L-1:0][PAYLOAD_W-1:0] surv_payload;
+  logic        [       L-1:0][        L-1:0] surv_below;
   slot_vec_t                                 surv_rank;
 
   assign frozen_leaf  = i_leaf_valid && (i_leaf_type.kind == LEAF_FROZEN);
   assign payload_leaf = i_leaf_valid && (i_leaf_type.kind == LEAF_PAYLOAD);
+  assign net_start    = payload_leaf && !i_dec_start;
 
-  // charged metric of every slot
-  // The same saturating adder serves the frozen charge at the leaf edge and the
-  // charged child of a payload leaf one cycle later.
+  // charged metric of every slot, for a frozen leaf and the charged child
   for (genvar l = 0; l < L; l++) begin : g_charge
     logic [MAGNITUDE_W-1:0] magnitude;
     logic [METRIC_W:0] sum;
 
     assign hard[l] = i_leaf_llr[l][LLR_W-1];
-    assign magnitude = hard[l] ? MAGNITUDE_W'(-i_leaf_llr[l]) : i_leaf_llr[l];
-    assign sum = {1'b0, metric_r[l]} + (METRIC_W + 1)'(magnitude);
+    // negation finished by the carry into the metric adder
+    assign magnitude = i_leaf_llr[l] ^ {MAGNITUDE_W{hard[l]}};
+    assign sum = {1'b0, metric_r[l]} + (METRIC_W + 1)'(magnitude) + (METRIC_W + 1)'(hard[l]);
     assign charged[l] = sum[METRIC_W] ? METRIC_MAX : sum[METRIC_W-1:0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    charged_r <= charged;
-    hard_r <= hard;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      payload_leaf_r <= 1'b0;
-    end else begin
-      payload_leaf_r <= payload_leaf && !i_dec_start;
-    end
   end
 
   // children, uncharged first in each sibling pair
@@ -99,11 +86,11 @@ module sop_select
     assign child_dead[2*l] = !live_r[l];
     assign child_dead[2*l+1] = !live_r[l];
     assign child_metric[2*l] = metric_r[l];
-    assign child_metric[2*l+1] = charged_r[l];
+    assign child_metric[2*l+1] = charged[l];
     assign child_index[2*l] = {order_r[l], 1'b0};
     assign child_index[2*l+1] = {order_r[l], 1'b1};
-    assign child_payload[2*l] = payload_t'{parent: SLOT_W'(l), bit_value: hard_r[l]};
-    assign child_payload[2*l+1] = payload_t'{parent: SLOT_W'(l), bit_value: !hard_r[l]};
+    assign child_payload[2*l] = payload_t'{parent: SLOT_W'(l), bit_value: hard[l]};
+    assign child_payload[2*l+1] = payload_t'{parent: SLOT_W'(l), bit_value: !hard[l]};
   end
 
   sop_select_net #(
@@ -114,7 +101,7 @@ module sop_select
   ) u_net (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (payload_leaf_r),
+      .i_valid  (net_start),
       .i_dead   (child_dead),
       .i_metric (child_metric),
       .i_index  (child_index),
@@ -137,14 +124,33 @@ module sop_select
 
   assign o_surv_valid = net_valid;
 
+  function automatic logic index_greater(logic [INDEX_W-1:0] a, logic [INDEX_W-1:0] b);
+    logic greater;
+    greater = 1'b0;
+    for (int i = 0; i < INDEX_W; i++) begin
+      greater = (a[i] != b[i]) ? a[i] : greater;
+    end
+    return greater;
+  endfunction
+
   // new order value: rank of the candidate index among the survivors
+  // The candidate indices of the survivors are distinct, so one comparator
+  // serves both orders of a pair.
+  always_comb begin
+    surv_below = '0;
+    for (int s = 0; s < L; s++) begin
+      for (int other = s + 1; other < L; other++) begin
+        surv_below[s][other] = index_greater(surv_index[s], surv_index[other]);
+        surv_below[other][s] = !surv_below[s][other];
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < L; s++) begin
       surv_rank[s] = '0;
       for (int other = 0; other < L; other++) begin
-        if (surv_index[other] < surv_index[s]) begin
-          surv_rank[s] = surv_rank[s] + 1'b1;
-        end
+        surv_rank[s] = surv_rank[s] + SLOT_W'(surv_below[s][other]);
       end
     end
   end
@@ -198,22 +204,10 @@ module sop_select
   assign o_order  = order_r;
 
 `ifndef SYNTHESIS
-  logic payload_in_flight;
-  logic payload_leaf_rr;
   logic orders_distinct;
   logic surv_counts_ok;
   logic surv_metrics_ok;
   logic surv_parents_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      payload_leaf_rr <= 1'b0;
-    end else begin
-      payload_leaf_rr <= payload_leaf_r;
-    end
-  end
-
-  assign payload_in_flight = payload_leaf_r || payload_leaf_rr || net_valid;
 
   always_comb begin
     orders_distinct = 1'b1;
@@ -253,20 +247,20 @@ module sop_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n) orders_distinct);
 
   surv_after_payload_leaf :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_surv_valid |-> $past(payload_leaf, 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_surv_valid |-> $past(payload_leaf));
 
   payload_leaf_gives_surv :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      payload_leaf && !i_dec_start |-> ##3 o_surv_valid);
+      payload_leaf && !i_dec_start |=> o_surv_valid);
 
   no_leaf_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) payload_in_flight |-> !i_leaf_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_surv_valid |-> !i_leaf_valid);
 
   no_kill_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) payload_in_flight |-> !i_kill_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_surv_valid |-> !i_kill_valid);
 
   no_start_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) payload_in_flight |-> !i_dec_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_surv_valid |-> !i_dec_start);
 
   kill_only_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill_valid |-> (i_kill & ~live_r) == '0);

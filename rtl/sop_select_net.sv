@@ -37,6 +37,19 @@ module sop_select_net #(
     logic [PAYLOAD_W-1:0] payload;
   } element_t;
 
+  localparam int KEY_W = 1 + METRIC_W + INDEX_W;
+
+  // a ripple of bit compares maps to fewer cells than the subtractor behind a >
+  // operator, and the stages have the slack for its depth
+  function automatic logic key_greater(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic greater;
+    greater = 1'b0;
+    for (int i = 0; i < KEY_W; i++) begin
+      greater = (a[i] != b[i]) ? a[i] : greater;
+    end
+    return greater;
+  endfunction
+
   // bitonic merge step of sort stage s, as log2 of block size and span
   function automatic int stage_block_log(int stage);
     int count;
@@ -111,9 +124,11 @@ module sop_select_net #(
 
           logic swap;
 
-          assign swap = ASCENDING ?
-              (stage_data[s][FIRST].key > stage_data[s][SECOND].key) :
-              (stage_data[s][SECOND].key > stage_data[s][FIRST].key);
+          assign swap = ASCENDING ? key_greater(
+              stage_data[s][FIRST].key, stage_data[s][SECOND].key
+          ) : key_greater(
+              stage_data[s][SECOND].key, stage_data[s][FIRST].key
+          );
           assign result[FIRST] = swap ? stage_data[s][SECOND] : stage_data[s][FIRST];
           assign result[SECOND] = swap ? stage_data[s][FIRST] : stage_data[s][SECOND];
         end
@@ -146,8 +161,9 @@ module sop_select_net #(
 
   // compare-select of the two halves
   for (genvar i = 0; i < L; i++) begin : g_select
-    assign kept[i] = (stage_data[SORT_STAGES][i].key > stage_data[SORT_STAGES][L+i].key) ?
-        stage_data[SORT_STAGES][L+i] : stage_data[SORT_STAGES][i];
+    assign kept[i] = key_greater(
+        stage_data[SORT_STAGES][i].key, stage_data[SORT_STAGES][L+i].key
+    ) ? stage_data[SORT_STAGES][L+i] : stage_data[SORT_STAGES][i];
   end
 
   if (PIPE_AFTER[SORT_STAGES]) begin : g_out_reg

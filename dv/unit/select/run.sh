@@ -43,7 +43,7 @@ run_one() {
 net=(rtl/sop_select_net.sv dv/unit/select/tb_select_net.sv)
 unit=(rtl/sop_pkg.sv rtl/sop_select_net.sv rtl/sop_select.sv dv/unit/select/tb_select.sv)
 
-run_one net_l8 tb_select_net "-GL=8 -GPIPE_AFTER=36" "${net[@]}"
+run_one net_l8 tb_select_net "-GL=8 -GPIPE_AFTER=4" "${net[@]}"
 run_one net_l8_comb tb_select_net "-GL=8 -GPIPE_AFTER=0 -GSEED=2" "${net[@]}"
 run_one net_l4 tb_select_net "-GL=4 -GPIPE_AFTER=0" "${net[@]}"
 run_one net_l4_reg tb_select_net "-GL=4 -GPIPE_AFTER=5 -GSEED=3" "${net[@]}"

@@ -4,6 +4,7 @@ module tb_select;
   parameter int DECODES = 300;
   parameter int SEED = 1;
 
+  localparam int SURV_LATENCY = 1;
   localparam int INDEX_W = SLOT_W + 1;
   localparam int KEY_W = 1 + METRIC_W + INDEX_W;
 
@@ -208,7 +209,7 @@ module tb_select;
       @(negedge clk);
       cycles++;
     end
-    record(cycles == 3, "survivor latency");
+    record(cycles == SURV_LATENCY, "survivor latency");
 
     // parent order value and bit of every new slot
     ok = 1'b1;
