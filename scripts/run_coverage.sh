@@ -12,8 +12,9 @@ rm -rf "$build/dat" "$build/logs" "$build/annotated"
 mkdir -p "$build/dat" "$build/logs"
 failed=()
 
-# coverage builds of the top-level testbench and of the sop_scu unit testbench,
-# which starves the leaf-type stream in ways the top level never does
+# coverage builds
+# The sop_scu unit testbench is run as well, because it starves the leaf-type
+# stream and ends a tree on a payload leaf, which the top level never does.
 # Coverage counters in every block stop Verilator from splitting the sort-stage
 # array of sop_select_net, so UNOPTFLAT is waived in the top-level build only.
 model="$build/obj_tb/Vsop_tb_top"
@@ -95,7 +96,7 @@ done <dv/tests.list
 wait
 
 for name in "${names[@]}"; do
-  status=$(cat "$build/logs/$name.status")
+  status=$(cat "$build/logs/$name.status" 2>/dev/null || echo FAIL)
   if [[ $status == FAIL ]] && grep -qx "$name" dv/known_failures.txt 2>/dev/null; then
     status="known issue, no data"
   elif [[ $status == FAIL ]]; then
