@@ -101,7 +101,10 @@ module sop_crc
   logic [STEPS_W-1:0] steps_nxt;
   logic init_busy_r;
   logic init_busy_nxt;
-  logic [L-1:0][L-1:0] parent_hot;
+  logic [L-1:0][L-1:0] source_hot;
+  logic [L-1:0] flip;
+  logic [CRC_LEN-1:0] flip_value;
+  logic [CRC_LEN-1:0] parity_hot;
   logic [PARITY_W-1:0] parity_index;
   logic [L-1:0] hard;
   logic [L-1:0][CRC_LEN-1:0] syndrome_r;
@@ -212,41 +215,56 @@ module sop_crc
     end
   end
 
-  // the survivor copy is an and-or over a one-hot parent, which is about half
-  // the size of a binary mux tree on 192 bits
+  // syndrome update
+  // Every update is an and-or copy from a one-hot source slot and an xor. A
+  // survivor takes its parent and the column, a crc leaf keeps the own slot and
+  // flips the parity bit, and an init step takes no source and the initial value.
+  // Sharing one and-or for all three saves a 192-bit mux.
   always_comb begin
-    for (int s = 0; s < L; s++) begin
-      for (int l = 0; l < L; l++) begin
-        parent_hot[s][l] = i_surv_parent[s] == SLOT_W'(l);
-      end
+    for (int m = 0; m < CRC_LEN; m++) begin
+      parity_hot[m] = parity_index == PARITY_W'(m);
     end
   end
 
   always_comb begin
-    syndrome_nxt = syndrome_r;
-    if (i_dec_start || init_busy_r) begin
+    for (int s = 0; s < L; s++) begin
       for (int l = 0; l < L; l++) begin
-        syndrome_nxt[l] = ones_nxt ^ rnti_mask;
-      end
-    end else if (surv_update) begin
-      for (int s = 0; s < L; s++) begin
-        syndrome_nxt[s] = '0;
-        for (int l = 0; l < L; l++) begin
-          syndrome_nxt[s] = syndrome_nxt[s] | (parent_hot[s][l] ? syndrome_r[l] : '0);
+        if (i_dec_start || init_busy_r) begin
+          source_hot[s][l] = 1'b0;
+        end else if (surv_update) begin
+          source_hot[s][l] = i_surv_parent[s] == SLOT_W'(l);
+        end else begin
+          source_hot[s][l] = s == l;
         end
-        syndrome_nxt[s] = syndrome_nxt[s] ^ (i_surv_bit[s] ? column_r : '0);
       end
-    end else if (leaf_crc) begin
+    end
+
+    if (i_dec_start || init_busy_r) begin
+      flip = '1;
+      flip_value = ones_nxt ^ rnti_mask;
+    end else if (surv_update) begin
+      flip = i_surv_bit;
+      flip_value = column_r;
+    end else begin
+      flip = leaf_crc ? hard : '0;
+      flip_value = parity_hot;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < L; s++) begin
+      syndrome_nxt[s] = '0;
       for (int l = 0; l < L; l++) begin
-        syndrome_nxt[l][parity_index] = syndrome_r[l][parity_index] ^ hard[l];
+        syndrome_nxt[s] = syndrome_nxt[s] | (source_hot[s][l] ? syndrome_r[l] : '0);
       end
+      syndrome_nxt[s] = syndrome_nxt[s] ^ (flip[s] ? flip_value : '0);
     end
   end
 
   // crc leaf pruning
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      kill_nxt[l] = leaf_crc && i_live[l] && (hard[l] != syndrome_r[l][parity_index]);
+      kill_nxt[l] = leaf_crc && i_live[l] && (hard[l] != ((syndrome_r[l] & parity_hot) != '0));
     end
     early_stop_nxt = leaf_crc && ((i_live & ~kill_nxt) == '0);
   end
