@@ -159,8 +159,8 @@ def select_lines(path, selector):
     if kind == "function":
         start = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
         stop = re.compile(r"^\s*endfunction\b")
-    elif kind == "ifdef":
-        start = re.compile(r"^\s*`ifdef\s+" + re.escape(name) + r"\b")
+    elif kind in ("ifdef", "ifndef"):
+        start = re.compile(r"^\s*`" + kind + r"\s+" + re.escape(name) + r"\b")
         stop = re.compile(r"^\s*`(else|endif)\b")
     else:
         return None
