@@ -370,15 +370,14 @@ module sop_scu
 
   // f/g elements, eight per slot
   for (genvar l = 0; l < L; l++) begin : g_slot
-    for (genvar k = 0; k < LANES; k++) begin : g_lane
-      sop_scu_pe u_pe (
-          .i_a  (src_lo[l][k*LLR_W+:LLR_W]),
-          .i_b  (src_hi[l][k*LLR_W+:LLR_W]),
-          .i_g  (cmp_g_op_r),
-          .i_u  (beta[l][k]),
-          .o_llr(pe_out[l][k])
-      );
-    end
+    sop_scu_pe u_pe (
+        .i_a  (src_lo[l]),
+        .i_b  (src_hi[l]),
+        .i_g  (cmp_g_op_r),
+        .i_u  (beta[l]),
+        .o_llr(pe_out[l])
+    );
+
     assign wr_data[l] = pe_out[l];
   end
 

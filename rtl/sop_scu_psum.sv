@@ -40,7 +40,7 @@ module sop_scu_psum
   logic [FIRST_BYTE_LEVEL-1:0] small_en;
   logic [FIRST_BYTE_LEVEL-1:0] small_clk;
 
-  // level j from 3 up keeps 2^(j-3) bytes, starting at byte 2^(j-3) - 1
+  // flop level j from 3 to 5 keeps 2^(j-3) bytes, starting at byte 2^(j-3) - 1
   function automatic int byte_base(int level);
     return (1 << (level - FIRST_BYTE_LEVEL)) - 1;
   endfunction
@@ -210,6 +210,11 @@ module sop_scu_psum
   a_word_in_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_level >= N_LOG_W'(FIRST_BYTE_LEVEL)
       |-> int'(i_word) < (1 << (int'(i_level) - FIRST_BYTE_LEVEL)));
+  a_ram_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $past(i_rd_en));
+  a_ram_level_not_read_while_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_level >= N_LOG_W'(FIRST_RAM_LEVEL) && i_rd_en |-> i_rd_level <= i_level);
 `endif
 
 endmodule
