@@ -5,7 +5,7 @@ JOBS ?= 4
 RTL_LIST := rtl/sop_top.f
 SYN_LIST := syn/sop_syn.f
 
-.PHONY: all lint test elab formal mutants synth tables clean
+.PHONY: all lint test elab formal coverage mutants synth tables clean
 
 all: lint elab test
 
@@ -25,6 +25,9 @@ test:
 
 formal:
 	bash scripts/run_formal.sh $(BUILD)
+
+coverage:
+	bash scripts/run_coverage.sh $(BUILD)
 
 mutants:
 	bash scripts/run_mutants.sh $(BUILD)

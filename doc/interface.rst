@@ -107,7 +107,10 @@ first bit after the 24 leading ones in the CRC calculation). Unused bits are
 The statuses mean the following:
 
 - Pass: after the last leaf at least one path passed the RNTI-masked CRC.
-- Fail: the decode ran to the end and no path passed.
+- Fail: the decode ran to the end and no path passed. Every parity bit is
+  checked after the payload bits that it depends on, so a path that reaches
+  the end has matched its CRC and this status does not occur. It is kept as a
+  guard.
 - Early stop: every path was pruned at a CRC bit, and decoding stopped there.
 - Bad descriptor and length error as described above.
 
