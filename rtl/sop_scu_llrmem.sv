@@ -178,6 +178,11 @@ module sop_scu_llrmem
   end
 
 `ifndef SYNTHESIS
+  for (genvar l = 0; l < L; l++) begin : g_sel_check
+    a_row_sel_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> $onehot(i_row_sel[l]));
+  end
+
   a_wr_level_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_level <= N_LOG_W'(N_LOG_MAX - 1));
 `endif
