@@ -79,7 +79,11 @@ edge every decode unit initializes its per-candidate state:
 
 - ``sop_select``: every metric zero, only slot 0 live, order value of slot s
   equal to s.
-- ``sop_crc``: every syndrome register to its initial value (see below).
+- ``sop_crc``: every syndrome register to its initial value (see below). The
+  value is stepped in from the start, eight zero bits per cycle, and is final
+  K/8 + 1 cycles after ``dec_start``. The first leaf never comes earlier,
+  because the walk to leaf 0 takes at least six cycles at N = 32, where K is
+  at most 8, and longer at larger N. ``sop_crc`` asserts it.
 - ``sop_pathmem``: every row pointer R[l][v] to l, history row counter to zero.
 - ``sop_pattern``: leaf-type stream of ``dec_buf`` from leaf 0.
 - ``sop_scu``: schedule at the first operation of the tree.
@@ -118,7 +122,7 @@ LLR of every slot in ``leaf_llr`` (8-bit, saturated) and the leaf's type in
   ``sop_select`` clears those live bits at the edge ending t+1. If no live slot
   is left, ``sop_crc`` also raises ``early_stop`` at t+1.
 - Payload leaf at t: ``sop_select`` raises ``surv_valid`` for one cycle, no
-  later than t+3, with the parent slot and the bit of every new slot. At the
+  later than t+3 (the design takes t+1), with the parent slot and the bit of every new slot. At the
   edge ``sop_select`` updates live, metric and order, ``sop_crc`` updates its
   syndromes, ``sop_pathmem`` copies the pointer rows and writes one history
   row, and ``sop_scu`` takes the new bits as each slot's last leaf bit.
@@ -183,11 +187,12 @@ pi(k) tables          2 x 21 x 64 (8 entries a word)   1R1W  1 fakeregfile_64x64
 survivor history      256 x 32 (140 used)              1RW   1 fakeram7_256x32
 payload index of rows 256 x 8 (140 used)               1RW   1 fakeram_512x8
 flop LLR levels 1-3   8 rows x 14 LLRs                 flops row-gated
-partial sums          8 rows x 255 bits                flops byte-gated
-descriptor queue      16 x 56 bits                     flops row-gated
+partial sums 0 to 5   8 rows x 63 bits                 flops byte-gated
+partial sums 6 and 7  8 + 16 words x 64 (a byte a row) 1R1W  2 fakeregfile_64x64
+descriptor queue      16 x 56 bits                     1R1W  1 fakeregfile_64x64
 ===================== ================================ ===== ====================
 
-Row-written flop arrays are clocked through ``sop_clock_gate`` (a latch-based
+Row-written flop arrays and the row-pointer levels are clocked through ``sop_clock_gate`` (a latch-based
 gate in simulation, ``ICGx1_ASAP7_75t_R`` in synthesis), which removes the hold
 multiplexer of every flop.
 
@@ -231,7 +236,7 @@ port or the flop levels. Flop levels are read in the compute stage, so only an
 operation at level 5, whose result the next operation reads from a bank, needs
 a read-after-write bubble (32 at N = 512). A frozen leaf costs no cycle, a CRC
 leaf costs one and a payload leaf costs the survivor latency of
-``sop_select`` plus one.
+``sop_select`` plus one, which is two cycles.
 
 The cycles from ``dec_start`` to ``tree_done`` are
 
@@ -240,9 +245,13 @@ The cycles from ``dec_start`` to ``tree_done`` are
    (N/8)(n + 11) + N/16 + P(d + 1) + C + 4 - x
 
 where n = log2 N, P is the number of payload leaves, C the number of CRC
-leaves, d the survivor latency (3) and x is 0, 1 or 2 when the last leaf is
+leaves, d the survivor latency (1) and x is 0, 1 or 2 when the last leaf is
 frozen, CRC or payload. The fixed part is 66, 140, 296, 624 and 1,312 cycles
-for N = 32 to 512. At N = 512 with K = 140 the walk takes at most 1,900 cycles.
+for N = 32 to 512. At N = 512 with K = 140 the walk takes at most 1,620 cycles.
+The row selects are decoded to one-hot once per slot and level, and every
+crossbar is an AND-OR. The channel words enter the crossbar as row 0, which
+every slot selects at level n. Bank level v starts at word 2^(v-4), so the
+address is an OR rather than an add.
 
 Lazy copy and partial sums
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,7 +264,9 @@ operation, a live path never writes a row that another live path still reads.
 of that edge is visible.
 
 Row l holds beta_left[j] for levels 0 to n - 2, the re-encoded bits of the
-last left child at level j. A g operation at level s + 1 forms eight bits of
+last left child at level j. Levels 0 to 5 are byte-gated flops. Levels 6 and 7
+are two register-file macros whose words hold one byte of every row, read one
+cycle ahead at issue. A g operation at level s + 1 forms eight bits of
 beta(s) per cycle as the slot's last leaf bit XORed with the bits of the lower
 levels selected by the bit pattern of the position, reading each level through
 R[l][j], and writes them into its own row in the same cycle.
@@ -264,23 +275,24 @@ List selection
 --------------
 
 ``sop_select`` keeps a 12-bit metric, a live bit and an order value per slot.
-At a payload leaf the charged metric sat(PM + \|LLR\|) is computed in the leaf
-cycle and registered. The 16 children then pass the unordered network of the
+The 16 children then pass the unordered network of the
 reference paper ("Efficient Sorting Architecture for Successive-Cancellation
 List Decoding of Polar Codes", section III and Figure 3): two bitonic sorters
 without their first stage, one ascending and one descending, and a final
 compare-select stage, 48 cells in six stages at L = 8. Sibling pairs that the
 dropped stage would have sorted descending enter charged child first. The key
 is (dead, metric, candidate index), and the parent slot and bit ride along.
-Registers after stage 2 and after the final stage give ``surv_valid`` three
-cycles after the leaf. Network output s becomes slot s, and its new order
+The charged metric is computed in the leaf cycle, and one register after
+stage 2 gives ``surv_valid`` one cycle after the leaf. Network output s becomes slot s, and its new order
 value is the rank of its candidate index among the eight survivors.
 
 CRC and winner
 --------------
 
 ``sop_crc`` holds the 24-bit syndrome of every slot. The column of a payload
-leaf is looked up at the leaf event and applied at the survivor update. A CRC
+leaf is found at the leaf event from a table of every eighth column and a few
+steps of the CRC register, and applied at the survivor update. The survivor
+copy, the CRC-leaf update and the initial stepping share one copy path. A CRC
 leaf kills in the next cycle. The winner is picked two cycles after
 ``tree_done`` by a pipelined comparison of (metric, order) over the passing
 slots.
@@ -296,7 +308,9 @@ outcome and one cycle after a fail or early stop.
 Host
 ----
 
-``sop_host`` computes N and the mode at the head of the descriptor queue and
+``sop_host`` keeps the descriptor queue in a register-file macro with a
+bypass register for the head, so the job port still accepts in the first
+cycle after reset. It computes N and the mode at the head of the queue and
 registers them into the load slot. The sequencer offers one candidate at a
 time to the load stage, keeps the state of both buffers and an in-order ready
 queue of four entries (decode entries and result-only tokens), and starts a

@@ -96,12 +96,12 @@ module sop_pathmem
   end
 
   // row pointers, one clock gate per level
-  // a start, and a set of the level, both load the home pointers
+  // reset, a start and a set of the level load the home pointers
   for (genvar v = 0; v < N_LOG_MAX; v++) begin : g_level
     logic level_en;
     logic level_clk;
 
-    assign level_en = i_dec_start || i_surv_valid
+    assign level_en = !i_rst_n || i_dec_start || i_surv_valid
         || (i_ptr_set_valid && i_ptr_set_level == N_LOG_W'(v));
 
     sop_clock_gate u_gate (
@@ -115,7 +115,7 @@ module sop_pathmem
 
     always_ff @(posedge level_clk) begin
       for (int l = 0; l < L; l++) begin
-        level_r[l] <= ptr_copy ? row_ptr_copy[l][v] : SLOT_W'(l);
+        level_r[l] <= (i_rst_n && ptr_copy) ? row_ptr_copy[l][v] : SLOT_W'(l);
       end
     end
 
