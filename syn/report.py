@@ -39,10 +39,15 @@ def main():
         sys.exit(f"{stat}: no macro cells found")
 
     total = units[0][0] - macros
+    per_module = {}
     for count, name in units[1:]:
-        if name.startswith("sop_ram_"):
+        module = name.split("$")[0]
+        if module.startswith("sop_ram_"):
             continue
-        print(f"cells {name.split('$')[0]:20s} {count}")
+        cells, instances = per_module.get(module, (0, 0))
+        per_module[module] = (cells + count, instances + 1)
+    for module, (cells, instances) in per_module.items():
+        print(f"cells {module:20s} {cells:6d} in {instances} instance(s)")
     print(f"macros: {macros}")
     print(f"standard cells outside macros: {total} (target under 55000)")
 

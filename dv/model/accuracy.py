@@ -103,7 +103,7 @@ def main():
     args = parser.parse_args()
     start = time.time()
 
-    with multiprocessing.Pool(min(args.processes, 4)) as pool:
+    with multiprocessing.Pool(args.processes) as pool:
         # pilot sweep to find the waterfall
         pilot_points = [
             (k, e, snr)
@@ -122,7 +122,7 @@ def main():
         points = [
             (k, e, centres[(k, e)] + offset)
             for k, e in CONFIGS
-            for offset in (-0.75, -0.5, -0.25, 0.0, 0.25)
+            for offset in (-1.25, -1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5)
         ]
         totals = sweep(pool, points, args.frames, args.scale, args.seed + 1)
 
