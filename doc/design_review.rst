@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second reading of the plan
 added the cases at the end of the table. Each row gives the failing case, its
 severity, the fix and the test or run that covers it. The test names are
-``make test`` cases (top-level tests run as ``tb_top`` with ``+TEST=<name>``).
+``make test`` entries of ``dv/tests.list``, where a top-level test ``x`` is
+the entry ``top_x``.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +30,7 @@ severity, the fix and the test or run that covers it. The test names are
      - serious
      - Re-budgeted. Row-written flop arrays are clocked through
        ``sop_clock_gate`` and the pi(k) tables sit in a macro.
-     - ``make synth`` (not yet run)
+     - ``make synth``, which still misses the target (see the README)
    * - R3
      - N = 32 starts while the traceback of an N = 512 candidate still reads
        the single-port history RAM, and its setup overwrites the pi(k) table
@@ -44,7 +45,7 @@ severity, the fix and the test or run that covers it. The test names are
      - Pairs that the dropped first stage would have sorted descending enter
        charged child first.
      - ``make formal`` (select_net, L = 4, 4-bit metrics) and the network
-       unit testbench at L = 8 and L = 4
+       unit testbench (``unit_select``) at L = 8 and L = 4
    * - R5
      - With the result port stalled, the buffer-swap rule loaded a third
        candidate over a loaded but undecoded one.
@@ -64,7 +65,7 @@ severity, the fix and the test or run that covers it. The test names are
        recovered sequence.
      - serious
      - Lanes at index E or above are ignored.
-     - ratercv unit test in all three modes with random padding, and the
+     - ``unit_ratercv`` in all three modes with random padding, and the
        top-level LLR source, which always randomizes padding
    * - R8
      - A reset in mid-packet left the rest of the packet to pair with the
@@ -77,7 +78,7 @@ severity, the fix and the test or run that covers it. The test names are
      - The read-after-write rule missed the level 5 to level 4 hazard.
      - minor
      - An operation reads word c only after both halves' word c are written.
-     - scu unit test at every N, and the per-candidate watchdog
+     - ``unit_scu`` at every N, and the per-candidate watchdog
    * - m2
      - The start budget ignored setup or shortening fill after the last beat
        (E = 257).
@@ -89,12 +90,12 @@ severity, the fix and the test or run that covers it. The test names are
        setup.
      - minor
      - Eight entries per word in one 1R1W macro.
-     - pattern unit test, which measures setup cycles
+     - ``unit_pattern``, which measures setup cycles (at most 68)
    * - m4
      - The payload index of a history row did not fit beside the 32-bit row.
      - minor
      - A separate store of the payload index per row.
-     - top tests at K = 140
+     - top ``latency``, ``throughput`` and ``noiseless`` at K = 140
    * - m5
      - sop_crc lacked hard decisions and order values, and sop_pathmem lacked
        the payload index.
@@ -111,7 +112,7 @@ severity, the fix and the test or run that covers it. The test names are
      - The order of saturating repetition additions was not fixed.
      - minor
      - Arrival order, saturating after every addition.
-     - ratercv unit test (five passes of +31, then three of -32, give 31)
+     - ``unit_ratercv`` (five passes of +31, then three of -32, give 31)
    * - m8
      - Setup can delay a short N = 32 candidate by about 50 cycles.
      - minor

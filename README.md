@@ -1,0 +1,125 @@
+# Soursop-SCL
+
+Soursop-SCL is a 5G NR downlink-control polar decoder. It runs CRC-aided
+successive-cancellation list decoding with eight paths on mother codes of 32
+to 512 bits, recovers the rate from up to 2,048 received soft bits, checks the
+RNTI-masked CRC and prunes paths on the distributed CRC bits. It is built for
+least area on ASAP7 at 320 MHz, and a handset modem places four instances, one
+per aggregated downlink carrier.
+
+```
+ job AXIS ─► sop_host: descriptor queue (16) ─► sequencer ──────► result queue ─► result AXIS
+ AXI-Lite ◄► sop_host registers, o_irq          │      ▲ done          ▲ payload
+                                                ▼      │               │
+ LLR AXIS ─► sop_ratercv ─► channel buffers 0/1 ─┐     │               │
+             sop_pattern ─► leaf-type tables 0/1 ┤     │               │
+                                                 ▼     │               │
+           sop_scu (tree walk, 64 f/g, LLR banks, partial sums) ───────┤
+             │ leaf LLRs           ▲ row pointers                      │
+             ▼                     │                                   │
+           sop_select ─survivors─► sop_pathmem (pointers, history, traceback)
+             ▲ kills │ metrics                 ▲ winner
+             └──── sop_crc (syndromes, pruning, winner) ─┘
+```
+
+## Features
+
+- AXI4-Lite register port, 64-bit job, LLR and result streams, one interrupt.
+- Mother code length and rate-matching mode (repetition, puncturing,
+  shortening) from K and E as in 3GPP TS 38.212, K from 1 to 140 and E up to
+  2,048.
+- Rate recovery with saturating combining of repeated soft bits into two
+  channel buffers, so the next candidate loads while one decodes.
+- List decoding with L = 8, min-sum f, 8-bit internal LLRs, 12-bit saturating
+  metrics and the unordered 48-cell selection network of "Efficient Sorting
+  Architecture for Successive-Cancellation List Decoding of Polar Codes".
+- Lazy copy of LLR rows and partial sums through a row-pointer table.
+- Pruning at every distributed CRC bit, early stop when no path is left, and
+  the RNTI-masked CRC check with a winner by metric and order value.
+- One result per descriptor in descriptor order, including bad descriptors and
+  length errors.
+
+The ports, registers, formats and rules are in `doc/interface.rst`, the
+microarchitecture in `doc/design.rst` and the design-review table in
+`doc/design_review.rst`. Software sees the registers through `sw/sop_regs.h`.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, `sop_top.f` file list |
+| `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
+| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu and sop_select |
+| `dv/formal/` | SymbiYosys proofs |
+| `dv/model/` | Python reference model, encoders and vector generator |
+| `dv/tests/cases/` | vector sets written by `dv/model/gen_cases.py` |
+| `syn/` | OpenROAD flow configuration, SDC and report script |
+| `scripts/` | table generator and the scripts behind the make targets |
+| `sw/` | C register header |
+
+## Running
+
+```
+make lint elab test
+```
+
+This is the test command, and `.ci/run` calls it after installing the Python
+packages of `dv/model/requirements.txt`. The tools are Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys and Python 3.11 with NumPy and
+py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
+| `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
+| `make test` | model self-checks, four unit testbenches and the top-level tests of `dv/tests.list` |
+| `make formal` | SymbiYosys proofs |
+| `make mutants` | the mutant table of `dv/mutants/` |
+| `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
+| `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
+
+## Reference packages
+
+The constant tables (reliability sequence, sub-block interleaver, CRC
+interleaver, CRC24C columns) are generated from py3gpp 0.6.0 by
+`scripts/gen_tables.py`. The vector generator encodes repetition cases with
+py3gpp (CRC with the RNTI mask, CRC interleaving, polar encoding, rate
+matching). py3gpp 0.6.0 has no code-length rule and no puncturing or
+shortening, so those cases were encoded offline with sionna-no-rt 2.2.0
+(`Polar5GEncoder`), the nearest served package that has them, and the
+resulting vectors are committed in `dv/tests/cases/`. CI does not need
+sionna or torch.
+
+## Measured results
+
+| figure | result | target | measured by |
+|---|---|---|---|
+| latency, N = 512, K = 140, last LLR beat to result header | 1,772 to 1,804 cycles (worst at E = 257) | at most 2,400 | `make test` (top_latency) |
+| 48 candidates N = 512, K = 140 back to back | 84,921 cycles | at most 120,000 | `make test` (top_throughput) |
+| noiseless candidates, every N and mode | 96 of 96 pass with their payload | all | `make test` (top_noiseless) |
+| noisy candidates against the fixed-point model | 40 of 40 bit exact | all | `make test` (top_noisy) |
+| line and branch coverage of the RTL, after listed exclusions | 100% lines, 100% branches | 90% | `make coverage` |
+| standard cells outside macros (26 macros) | 60,633 | under 55,000 | `make synth` |
+| worst setup slack, slow corner, before placement | +1,411 ps | not negative | `make synth` |
+
+The per-candidate cycle bound of `doc/interface.rst` is checked on every
+decoded candidate by the testbench.
+
+## Known issues
+
+- Area: `make synth` gives 60,633 standard cells outside the macros against
+  the target of under 55,000, after two attempts (81,000 at the first). The
+  largest items are the 64 f/g elements (11,880 cells), the LLR crossbar
+  (9,619) and the selection network (7,633).
+- `make pnr` (layout at both corners, netlist simulation from X) has not been
+  built or run.
+- The accuracy target (fixed-point model within 0.25 dB of the
+  floating-point model at 1% block error rate) has not been shown. An offline
+  run of `dv/model/accuracy.py` with an LLR scale of 8 gave 0.26 dB at K = 40,
+  E = 432 and a loss of at least 0.7 dB at K = 140, E = 1,728, caused by the
+  8-bit saturation of internal LLRs. The RTL has not been run against the
+  model on 200 frames per accuracy point.
+- No vector has two passing paths tied at a saturated metric of 4,095. Ties
+  at equal metrics and single winners at 4,095 are tested.
+- The ownership proof of `make formal` covers N = 32. Longer codes are checked
+  by a random simulation of `sop_scu` with `sop_pathmem`.
