@@ -63,18 +63,20 @@ microarchitecture in `doc/design.rst` and the design-review table in
 make lint elab test
 ```
 
-This is the test command, and `.ci/run` calls it after installing the Python
-packages of `dv/model/requirements.txt`. The tools are Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys and Python 3.11 with NumPy and
-py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
+This is the test command. `.ci/run` installs the Python packages of
+`dv/model/requirements.txt`, runs it and then runs `make formal coverage
+mutants`. The tools are Verilator 5.052, slang, Yosys with read_slang,
+SymbiYosys and Python 3.11 with NumPy and py3gpp 0.6.0. `make synth` needs
+OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
 | `make test` | model self-checks, four unit testbenches and the top-level tests of `dv/tests.list` |
-| `make formal` | SymbiYosys proofs |
-| `make mutants` | the mutant table of `dv/mutants/` |
+| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics) and of the row-pointer ownership (N = 32) |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
 
