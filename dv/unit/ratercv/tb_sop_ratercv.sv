@@ -3,6 +3,7 @@ module tb_sop_ratercv;
 
   localparam int HALVES = 2;
   localparam int TIMEOUT = 5000;
+  localparam int WATCHDOG = 4 * TIMEOUT;
   localparam int FIRST_BEAT_MAX = 2;
 
   logic                   clk;
@@ -58,6 +59,7 @@ module tb_sop_ratercv;
   int channel[N_MAX];
   int errors;
   int cycle;
+  int case_cycle;
 
   // monitors
   int cmd_cycle;
@@ -227,6 +229,15 @@ module tb_sop_ratercv;
   int passed;
   int failed;
 
+  // a port that never becomes ready would hang the case
+  always @(posedge clk) begin
+    if (cycle - case_cycle > WATCHDOG) begin
+      $display("error: watchdog, case stuck for %0d cycles", WATCHDOG);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "sop_ratercv unit test failed");
+    end
+  end
+
   task automatic run_case(input int index, input int kind, input int buffer, input int n_log,
                           input int mode, input int e, input int beats, input bit expect_error,
                           input bit no_gaps, input int bound);
@@ -235,6 +246,7 @@ module tb_sop_ratercv;
     int n;
     int wait_cycles;
     errors_before = errors;
+    case_cycle = cycle;
     done_before = done_count;
     n = 1 << n_log;
 
@@ -318,6 +330,7 @@ module tb_sop_ratercv;
 
     errors = 0;
     cycle = 0;
+    case_cycle = 0;
     done_count = 0;
     busy = 1'b0;
     first_beat_cycle = -1;
