@@ -3,7 +3,8 @@
 # Applies each row of dv/mutants/mutants.tsv, a deliberate test bug, to its own copy
 # of rtl/ and dv/ and runs the row's test there. A mutant counts as passed when the
 # test fails by its checks, assertions or cycle watchdog. A build error, a missing
-# line or a wall-clock time-out is not a kill.
+# line or a wall-clock time-out is not a kill. A survivor passes when its eqy proof in
+# dv/mutants/<id>.eqy holds on this run, or when the table waives it with a reason.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -91,6 +92,14 @@ EOF
   failed) result=killed ;;
   passed) result=survived ;;
   esac
+
+  # a survivor with an equivalence proof in dv/mutants/<id>.eqy is proved again here
+  if [[ $result == survived && -f $dir/dv/mutants/$id.eqy ]]; then
+    ln -s "$root" "$dir/gold"
+    if (cd "$dir" && timeout -k 10 "$limit" eqy -f "dv/mutants/$id.eqy" -d eqy) >"$dir/eqy.log" 2>&1; then
+      result=equivalent
+    fi
+  fi
   echo "$result" >"$dir/result"
 }
 
@@ -176,6 +185,10 @@ for id in "${ids[@]}"; do
   killed)
     passed=$((passed + 1))
     note=$(reason "$build/$id")
+    ;;
+  equivalent)
+    passed=$((passed + 1))
+    note=$waiver
     ;;
   survived)
     if [[ -n $waiver ]]; then
