@@ -98,21 +98,25 @@ def main():
     parser.add_argument("--processes", type=int, default=4)
     parser.add_argument("--pilot-frames", type=int, default=150)
     parser.add_argument("--frames", type=int, default=1800)
-    parser.add_argument("--scale", type=float, default=gen_cases.NOISY_SCALE)
+    parser.add_argument("--scale", type=float, default=gen_cases.ACCURACY_SCALE)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--config", action="append", help="K,E to run instead of both points")
     args = parser.parse_args()
+    configs = CONFIGS
+    if args.config:
+        configs = tuple(tuple(int(x) for x in item.split(",")) for item in args.config)
     start = time.time()
 
     with multiprocessing.Pool(args.processes) as pool:
         # pilot sweep to find the waterfall
         pilot_points = [
             (k, e, snr)
-            for k, e in CONFIGS
+            for k, e in configs
             for snr in np.arange(-7.0, -2.4, 0.5)
         ]
         pilot = sweep(pool, pilot_points, args.pilot_frames, args.scale, args.seed)
         centres = {}
-        for k, e in CONFIGS:
+        for k, e in configs:
             curve = [(snr, fixed / count) for (kk, ee, snr), (count, fixed, _) in pilot.items() if (kk, ee) == (k, e)]
             centre = snr_at_target(curve)
             centres[(k, e)] = round(centre * 4) / 4 if math.isfinite(centre) else -4.0
@@ -121,7 +125,7 @@ def main():
         # main sweep around the 1% point
         points = [
             (k, e, centres[(k, e)] + offset)
-            for k, e in CONFIGS
+            for k, e in configs
             for offset in (-1.25, -1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5)
         ]
         totals = sweep(pool, points, args.frames, args.scale, args.seed + 1)
@@ -132,7 +136,7 @@ def main():
     for (k, e, snr), (count, fixed, floating) in sorted(totals.items()):
         print(f"| {k} | {e} | {snr:.2f} | {count} | {fixed / count:.4f} | {floating / count:.4f} |")
     print()
-    for k, e in CONFIGS:
+    for k, e in configs:
         rows = [(snr, v) for (kk, ee, snr), v in totals.items() if (kk, ee) == (k, e)]
         fixed_snr = snr_at_target([(snr, v[1] / v[0]) for snr, v in rows])
         float_snr = snr_at_target([(snr, v[2] / v[0]) for snr, v in rows])

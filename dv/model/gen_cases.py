@@ -107,13 +107,13 @@ def noiseless_case(writer, k, e, rnti=None, note=None):
     return outcome
 
 
-def noisy_case(writer, k, e, snr_db, rnti=None, note=None):
+def noisy_case(writer, k, e, snr_db, rnti=None, note=None, scale=NOISY_SCALE):
     rng = writer.rng
     rnti = random_rnti(rng) if rnti is None else rnti
     payload = random_payload(rng, k)
     bits = sop_encoder.encode(payload, k, e, rnti)
     soft, _ = qpsk_llrs(rng, bits, snr_db)
-    beats = pack_beats(rng, quantize(soft))
+    beats = pack_beats(rng, quantize(soft, scale))
     desc = model.make_descriptor(k, e, rnti, writer.next_tag())
     return writer.add(desc, beats, note)
 
@@ -315,6 +315,18 @@ def set_throughput(writer):
         noiseless_case(writer, 140, e, note=f"K=140 E={e}")
 
 
+# the two accuracy points near 1% block error rate, with the demapper scale of the accuracy runs
+ACCURACY_POINTS = ((40, 432, -4.0), (140, 1728, -6.0))
+ACCURACY_SCALE = 3.0
+ACCURACY_FRAMES = 200
+
+
+def set_accuracy(writer):
+    for k, e, snr_db in ACCURACY_POINTS:
+        for _ in range(ACCURACY_FRAMES):
+            noisy_case(writer, k, e, snr_db, note=f"K={k} E={e} SNR={snr_db:.2f} dB", scale=ACCURACY_SCALE)
+
+
 SETS = {
     "noiseless": set_noiseless,
     "noisy": set_noisy,
@@ -325,6 +337,7 @@ SETS = {
     "n32_after_n512": set_n32_after_n512,
     "latency": set_latency,
     "throughput": set_throughput,
+    "accuracy": set_accuracy,
 }
 
 
