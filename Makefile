@@ -5,7 +5,7 @@ JOBS ?= 4
 RTL_LIST := rtl/sop_top.f
 SYN_LIST := syn/sop_syn.f
 
-.PHONY: all lint test elab formal coverage mutants synth tables clean
+.PHONY: all lint test elab formal coverage mutants synth accuracy tables clean
 
 all: lint elab test
 
@@ -34,6 +34,10 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)
+
+accuracy:
+	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432
+	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 140,1728
 
 clean:
 	rm -rf $(BUILD)

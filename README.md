@@ -78,6 +78,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
+| `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
 
 ## Reference packages
@@ -100,6 +101,9 @@ sionna or torch.
 | 48 candidates N = 512, K = 140 back to back | 84,921 cycles | at most 120,000 | `make test` (top_throughput) |
 | noiseless candidates, every N and mode | 96 of 96 pass with their payload | all | `make test` (top_noiseless) |
 | noisy candidates against the fixed-point model | 40 of 40 bit exact | all | `make test` (top_noisy) |
+| RTL against the fixed-point model at the two accuracy points | 400 of 400 bit exact (200 frames per point) | 200 frames per point | `make test` (top_accuracy) |
+| fixed-point loss at 1% block error rate, K = 40, E = 432 | -0.03 dB (1% at -3.99 dB Es/N0) | within 0.25 dB | `make accuracy` |
+| fixed-point loss at 1% block error rate, K = 140, E = 1,728 | 0.05 dB (1% at -5.98 dB Es/N0) | within 0.25 dB | `make accuracy` |
 | line and branch coverage of the RTL, after listed exclusions | 100% lines, 100% branches | 90% | `make coverage` |
 | standard cells outside macros (26 macros) | 60,633 | under 55,000 | `make synth` |
 | worst setup slack, slow corner, before placement | +1,411 ps | not negative | `make synth` |
@@ -115,12 +119,13 @@ decoded candidate by the testbench.
   (9,619) and the selection network (7,633).
 - `make pnr` (layout at both corners, netlist simulation from X) has not been
   built or run.
-- The accuracy target (fixed-point model within 0.25 dB of the
-  floating-point model at 1% block error rate) has not been shown. An offline
-  run of `dv/model/accuracy.py` with an LLR scale of 8 gave 0.26 dB at K = 40,
-  E = 432 and a loss of at least 0.7 dB at K = 140, E = 1,728, caused by the
-  8-bit saturation of internal LLRs. The RTL has not been run against the
-  model on 200 frames per accuracy point.
+- The accuracy figures come from 1,500 frames per SNR point and a
+  straight-line fit, so their spread is a few hundredths of a dB. They hold
+  for the testbench demapper, which scales a noiseless QPSK soft bit to 3. A
+  scale of 8 loses at least 0.7 dB at K = 140, E = 1,728, because repeated
+  soft bits then saturate the 8-bit internal LLRs. Both models show an error
+  floor of about 0.1 to 0.5% above the 1% point, because a correct path
+  whose own LLR has the wrong sign at a CRC bit is pruned by the CRC-bit rule.
 - No vector has two passing paths tied at a saturated metric of 4,095. Ties
   at equal metrics and single winners at 4,095 are tested.
 - The ownership proof of `make formal` covers N = 32. Longer codes are checked
