@@ -3,7 +3,6 @@ PYTHON ?= python3
 JOBS ?= 4
 
 RTL_LIST := rtl/sop_top.f
-SYN_LIST := syn/sop_syn.f
 
 .PHONY: all lint test elab formal coverage mutants synth accuracy tables clean
 
@@ -15,7 +14,7 @@ tables:
 lint:
 	verilator --lint-only -Wall --top-module sop_top -f $(RTL_LIST)
 	slang --top sop_top -f $(RTL_LIST)
-	slang --top sop_top -DSYNTHESIS -DSOP_ASAP7_MACROS -f $(SYN_LIST)
+	slang --top sop_top -DSYNTHESIS -DSOP_ASAP7_MACROS syn/asap7_macros.sv -f $(RTL_LIST)
 
 elab:
 	bash scripts/elab.sh $(BUILD)

@@ -3,7 +3,7 @@ export DESIGN_NICKNAME = soursop
 export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/syn/sop_syn.f)
+export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/rtl/sop_top.f)
 export VERILOG_DEFINES = -DSOP_ASAP7_MACROS
 export SDC_FILE = $(SOP_ROOT)/syn/constraint.sdc
 
