@@ -51,6 +51,8 @@ microarchitecture in `doc/design.rst` and the design-review table in
 | `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
 | `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu and sop_select |
 | `dv/formal/` | SymbiYosys proofs |
+| `dv/coverage/` | coverage exclusions, each with its reason |
+| `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the evidence for its two equivalent rows |
 | `dv/model/` | Python reference model, encoders and vector generator |
 | `dv/tests/cases/` | vector sets written by `dv/model/gen_cases.py` |
 | `syn/` | OpenROAD flow configuration, SDC and report script |
