@@ -82,7 +82,7 @@ module sop_pathmem
   logic [INDEX_LOW_SIZE-1:0] index_low;
 
   // survivor copy of the row pointers
-  assign ptr_copy = i_surv_valid && !i_dec_start;
+  assign ptr_copy = i_rst_n && i_surv_valid && !i_dec_start;
 
   always_comb begin
     row_ptr_copy = '0;
@@ -115,7 +115,7 @@ module sop_pathmem
 
     always_ff @(posedge level_clk) begin
       for (int l = 0; l < L; l++) begin
-        level_r[l] <= (i_rst_n && ptr_copy) ? row_ptr_copy[l][v] : SLOT_W'(l);
+        level_r[l] <= ptr_copy ? row_ptr_copy[l][v] : SLOT_W'(l);
       end
     end
 
