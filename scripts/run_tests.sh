@@ -14,7 +14,7 @@ while IFS='|' read -r name command; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$build/logs/$name.log"
   start=$SECONDS
-  if bash -c "$command" >"$log" 2>&1; then
+  if bash -c "$command" </dev/null >"$log" 2>&1; then
     status=pass
   else
     status=FAIL
