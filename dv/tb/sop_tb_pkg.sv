@@ -79,6 +79,20 @@ package sop_tb_pkg;
     return (n / 8) * (n_log + 11) + n / 16 + 5 * k + 64;
   endfunction
 
+  // random draws of the stream models
+  function automatic int percent_pick();
+    int choice = $urandom_range(3);
+    return (choice == 0) ? 0 : (choice == 1) ? 10 : (choice == 2) ? 30 : 60;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] random_word();
+    return {$urandom, $urandom};
+  endfunction
+
   // expected header of a result the testbench derives without the model
   function automatic logic [WORD_W-1:0] error_header(logic [WORD_W-1:0] descriptor,
                                                      result_status_e status);

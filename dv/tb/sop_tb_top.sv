@@ -4,7 +4,6 @@ module sop_tb_top;
 
   localparam realtime HALF_PERIOD = 1.5625ns;
   localparam int START_SLACK = 400;
-  localparam int AXIL_TIMEOUT = 1000;
   localparam int MAX_CYCLES = 5_000_000;
   localparam int VERBOSE_LIMIT = 10;
 
@@ -101,16 +100,6 @@ module sop_tb_top;
   logic llr_tready_s;
   logic res_tvalid_s;
   logic res_tready_s;
-  logic [WORD_W-1:0] res_tdata_s;
-  logic res_tlast_s;
-  logic axil_awready_s;
-  logic axil_wready_s;
-  logic axil_arready_s;
-  logic axil_bvalid_s;
-  logic [1:0] axil_bresp_s;
-  logic axil_rvalid_s;
-  logic [AXIL_DATA_W-1:0] axil_rdata_s;
-  logic [1:0] axil_rresp_s;
   logic irq_s;
 
   initial
@@ -123,29 +112,63 @@ module sop_tb_top;
       llr_tready_s = llr_tready;
       res_tvalid_s = res_tvalid;
       res_tready_s = res_tready;
-      res_tdata_s = res_tdata;
-      res_tlast_s = res_tlast;
-      axil_awready_s = axil_awready;
-      axil_wready_s = axil_wready;
-      axil_arready_s = axil_arready;
-      axil_bvalid_s = axil_bvalid;
-      axil_bresp_s = axil_bresp;
-      axil_rvalid_s = axil_rvalid;
-      axil_rdata_s = axil_rdata;
-      axil_rresp_s = axil_rresp;
       irq_s = irq;
     end
+
+  // bus-functional models
+  sop_tb_axil_master u_axil (
+      .i_clk    (clk),
+      .i_cycle  (cycle),
+      .o_awvalid(axil_awvalid),
+      .i_awready(axil_awready),
+      .o_awaddr (axil_awaddr),
+      .o_wvalid (axil_wvalid),
+      .i_wready (axil_wready),
+      .o_wdata  (axil_wdata),
+      .o_wstrb  (axil_wstrb),
+      .i_bvalid (axil_bvalid),
+      .o_bready (axil_bready),
+      .i_bresp  (axil_bresp),
+      .o_arvalid(axil_arvalid),
+      .i_arready(axil_arready),
+      .o_araddr (axil_araddr),
+      .i_rvalid (axil_rvalid),
+      .o_rready (axil_rready),
+      .i_rdata  (axil_rdata),
+      .i_rresp  (axil_rresp)
+  );
+
+  sop_tb_job_source u_job (
+      .i_clk   (clk),
+      .i_cycle (cycle),
+      .o_tvalid(job_tvalid),
+      .i_tready(job_tready),
+      .o_tdata (job_tdata)
+  );
+
+  sop_tb_llr_source u_llr (
+      .i_clk   (clk),
+      .i_cycle (cycle),
+      .o_tvalid(llr_tvalid),
+      .i_tready(llr_tready),
+      .o_tdata (llr_tdata),
+      .o_tlast (llr_tlast)
+  );
+
+  sop_tb_result_sink u_sink (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cycle (cycle),
+      .i_tvalid(res_tvalid),
+      .o_tready(res_tready),
+      .i_tdata (res_tdata),
+      .i_tlast (res_tlast)
+  );
 
   // test settings
   string test_name;
   string vector_path;
   int seed;
-  int job_gap_percent;
-  int llr_gap_percent;
-  int res_ready_percent;
-  bit vary_flow;
-  bit res_stall;
-  bit hold_after_header;
 
   // candidate store
   logic [WORD_W-1:0] vector_descriptor[$];
@@ -160,26 +183,9 @@ module sop_tb_top;
 
   // submissions, one ticket each
   int ticket_vector[$];
-  bit ticket_job_done[$];
-  bit ticket_packet_done[$];
-  longint ticket_job_cycle[$];
-  longint ticket_first_beat_cycle[$];
-  longint ticket_last_beat_cycle[$];
   longint ticket_header_cycle[$];
   longint ticket_last_cycle[$];
-  int job_queue[$];
-  int llr_queue[$];
   int expected_queue[$];
-
-  // stream model state
-  int reset_generation;
-  bit job_busy;
-  bit llr_busy;
-  int job_wait_cycles;
-  int llr_ticket;
-  int llr_beats_sent;
-  int llr_beats_total;
-  bit sink_held;
 
   // results and checks
   int candidates_passed;
@@ -195,26 +201,11 @@ module sop_tb_top;
   logic [TAG_W-1:0] first_error_tag;
   logic [2:0] first_error_status;
   int watchdog_count;
-  longint write_accept_cycle;
-  longint read_accept_cycle;
   int stall_count;
 
   function automatic void check_error(string message);
     check_errors++;
     $display("[%0d] ERROR: %s", cycle, message);
-  endfunction
-
-  function automatic int percent_pick();
-    int choice = $urandom_range(3);
-    return (choice == 0) ? 0 : (choice == 1) ? 10 : (choice == 2) ? 30 : 60;
-  endfunction
-
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
-
-  function automatic logic [WORD_W-1:0] random_word();
-    return {$urandom, $urandom};
   endfunction
 
   // vector reader
@@ -300,16 +291,15 @@ module sop_tb_top;
 
   function automatic int submit(int index);
     int ticket = ticket_vector.size();
+    int first = vector_beat_first[index];
+    int count = vector_beat_count[index];
     ticket_vector.push_back(index);
-    ticket_job_done.push_back(1'b0);
-    ticket_packet_done.push_back(vector_beat_count[index] == 0);
-    ticket_job_cycle.push_back(-1);
-    ticket_first_beat_cycle.push_back(-1);
-    ticket_last_beat_cycle.push_back(-1);
     ticket_header_cycle.push_back(-1);
     ticket_last_cycle.push_back(-1);
-    job_queue.push_back(ticket);
-    if (vector_beat_count[index] != 0) llr_queue.push_back(ticket);
+    u_job.push(ticket, vector_descriptor[index]);
+    if (count != 0) begin
+      u_llr.push(ticket, descriptor_e(vector_descriptor[index]), beat_store[first:first+count-1]);
+    end
     expected_queue.push_back(ticket);
     return ticket;
   endfunction
@@ -318,117 +308,18 @@ module sop_tb_top;
     for (int i = 0; i < file_vectors; i++) void'(submit(i));
   endfunction
 
-  // job source
-  initial begin : job_source
-    int ticket;
-    int generation;
-    job_tvalid = 1'b0;
-    job_tdata = '0;
-    job_busy = 1'b0;
-    job_wait_cycles = 0;
-    forever begin
-      while (job_queue.size() == 0) @(posedge clk);
-      ticket = job_queue.pop_front();
-      generation = reset_generation;
-      job_busy = 1'b1;
+  // The stream models run from here, in the order job, llr, result, so that
+  // they draw their random numbers in that order within a cycle.
+  initial u_job.run();
+  initial u_llr.run();
 
-      if (chance(job_gap_percent)) begin
-        job_tvalid <= 1'b0;
-        repeat ($urandom_range(1, 4)) @(posedge clk);
-      end
-
-      job_tvalid <= 1'b1;
-      job_tdata  <= vector_descriptor[ticket_vector[ticket]];
-      job_wait_cycles = 0;
-      do begin
-        @(posedge clk);
-        if (!job_tready_s) job_wait_cycles++;
-      end while (!job_tready_s && generation == reset_generation);
-
-      // Drop valid only when no descriptor follows at once. With two nonblocking
-      // assignments to one signal in a time step, Verilator kept the first.
-      if (job_queue.size() == 0 || generation != reset_generation) begin
-        job_tvalid <= 1'b0;
-        job_tdata  <= random_word();
-      end
-      job_wait_cycles = 0;
-      if (generation == reset_generation) begin
-        ticket_job_done[ticket]  = 1'b1;
-        ticket_job_cycle[ticket] = cycle;
-      end
-      job_busy = 1'b0;
-    end
-  end
-
-  // llr source
-  function automatic logic [WORD_W-1:0] disguise_beat(logic [WORD_W-1:0] beat, int beat_index,
-                                                      int e);
-    logic [WORD_W-1:0] noise = random_word();
-    logic [WORD_W-1:0] result = beat;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (LANES * beat_index + lane >= e) result[8*lane+:8] = noise[8*lane+:8];
-      else result[8*lane+6+:2] = noise[8*lane+6+:2];
-    end
-    return result;
+  function automatic bit job_done(int ticket);
+    return u_job.accept_cycle(ticket) >= 0;
   endfunction
 
-  initial begin : llr_source
-    int ticket;
-    int index;
-    int generation;
-    int e;
-    llr_tvalid = 1'b0;
-    llr_tdata = '0;
-    llr_tlast = 1'b0;
-    llr_busy = 1'b0;
-    llr_ticket = -1;
-    llr_beats_sent = 0;
-    llr_beats_total = 0;
-    forever begin
-      while (llr_queue.size() == 0) @(posedge clk);
-      ticket = llr_queue.pop_front();
-      index = ticket_vector[ticket];
-      generation = reset_generation;
-      e = descriptor_e(vector_descriptor[index]);
-      llr_busy = 1'b1;
-      llr_ticket = ticket;
-      llr_beats_sent = 0;
-      llr_beats_total = vector_beat_count[index];
-      if (vary_flow) llr_gap_percent = percent_pick();
-
-      for (int beat = 0; beat < vector_beat_count[index]; beat++) begin
-        while (chance(
-            llr_gap_percent
-        ) && generation == reset_generation) begin
-          llr_tvalid <= 1'b0;
-          llr_tdata  <= random_word();
-          llr_tlast  <= 1'($urandom_range(1));
-          @(posedge clk);
-        end
-        if (generation != reset_generation) break;
-
-        llr_tvalid <= 1'b1;
-        llr_tdata  <= disguise_beat(beat_store[vector_beat_first[index]+beat], beat, e);
-        llr_tlast  <= (beat == vector_beat_count[index] - 1);
-        do @(posedge clk); while (!llr_tready_s && generation == reset_generation);
-        if (generation != reset_generation) break;
-
-        if (beat == 0) ticket_first_beat_cycle[ticket] = cycle;
-        llr_beats_sent = beat + 1;
-      end
-
-      if (llr_queue.size() == 0 || generation != reset_generation) begin
-        llr_tvalid <= 1'b0;
-        llr_tlast  <= 1'b0;
-      end
-      if (generation == reset_generation) begin
-        ticket_packet_done[ticket] = 1'b1;
-        ticket_last_beat_cycle[ticket] = cycle;
-      end
-      llr_busy   = 1'b0;
-      llr_ticket = -1;
-    end
-  end
+  function automatic bit packet_done(int ticket);
+    return vector_beat_count[ticket_vector[ticket]] == 0 || u_llr.last_beat_cycle(ticket) >= 0;
+  endfunction
 
   // scoreboard
   function automatic void tally(logic [2:0] status, logic [TAG_W-1:0] tag);
@@ -528,30 +419,12 @@ module sop_tb_top;
     end
   endfunction
 
-  // result sink
-  initial begin : result_sink
+  initial begin : scoreboard
     logic [WORD_W-1:0] packet[$];
     longint header_cycle;
-    res_tready = 1'b0;
-    sink_held = 1'b0;
-    header_cycle = 0;
     forever begin
-      @(posedge clk);
-      if (!rst_n_s) begin
-        packet.delete();
-        sink_held = 1'b0;
-      end else if (res_tvalid_s && res_tready_s) begin
-        if (packet.size() == 0) header_cycle = cycle;
-        packet.push_back(res_tdata_s);
-        if (res_tlast_s) begin
-          check_result(packet, header_cycle);
-          packet.delete();
-          if (vary_flow) res_ready_percent = 100 - percent_pick();
-        end else if (packet.size() == 1 && hold_after_header) begin
-          sink_held = 1'b1;
-        end
-      end
-      res_tready <= !res_stall && !sink_held && chance(res_ready_percent);
+      u_sink.receive(packet, header_cycle);
+      check_result(packet, header_cycle);
     end
   end
 
@@ -561,9 +434,8 @@ module sop_tb_top;
     check_errors++;
     if (expected_queue.size() != 0) begin
       $display("oldest pending descriptor %016h, job %0b, packet %0b, %0d of %0d beats sent",
-               vector_descriptor[ticket_vector[expected_queue[0]]],
-               ticket_job_done[expected_queue[0]], ticket_packet_done[expected_queue[0]],
-               llr_beats_sent, llr_beats_total);
+               vector_descriptor[ticket_vector[expected_queue[0]]], job_done(expected_queue[0]),
+               packet_done(expected_queue[0]), u_llr.beats_sent, u_llr.beats_total);
     end
     $display("ports: job %b%b llr %b%b res %b%b", job_tvalid_s, job_tready_s, llr_tvalid_s,
              llr_tready_s, res_tvalid_s, res_tready_s);
@@ -577,7 +449,7 @@ module sop_tb_top;
       @(posedge clk);
       if ((job_tvalid_s && job_tready_s) || (llr_tvalid_s && llr_tready_s) || (res_tvalid_s && res_tready_s)) begin
         stall_count = 0;
-      end else if (rst_n_s && res_tready_s && (expected_queue.size() != 0 || job_busy || llr_busy)) begin
+      end else if (rst_n_s && res_tready_s && (expected_queue.size() != 0 || u_job.busy || u_llr.busy)) begin
         stall_count++;
       end
       if (stall_count > 2 * cycle_bound(K_MAX, E_MAX) + START_SLACK) begin
@@ -596,7 +468,7 @@ module sop_tb_top;
         if (descriptor_ok(descriptor)) begin
           limit += cycle_bound(descriptor_k(descriptor), descriptor_e(descriptor));
         end
-        if (ticket_job_done[ticket] && ticket_packet_done[ticket] && res_tready_s) watchdog_count++;
+        if (job_done(ticket) && packet_done(ticket) && res_tready_s) watchdog_count++;
         if (watchdog_count > limit) begin
           fail_now($sformatf(
                    "watchdog: no result for descriptor %016h within %0d cycles", descriptor, limit
@@ -608,88 +480,23 @@ module sop_tb_top;
     end
   end
 
-  // axi4-lite master
+  // axi4-lite access
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] address,
                             input logic [AXIL_DATA_W-1:0] data, input logic [3:0] strobe,
                             input int address_delay, input int data_delay,
                             output logic [1:0] response);
-    bit address_done = 1'b0;
-    bit data_done = 1'b0;
-    int waited = 0;
-    int elapsed = 0;
-    response = 2'b11;
-
-    if (address_delay == 0) begin
-      axil_awvalid <= 1'b1;
-      axil_awaddr  <= address;
-    end
-    if (data_delay == 0) begin
-      axil_wvalid <= 1'b1;
-      axil_wdata  <= data;
-      axil_wstrb  <= strobe;
-    end
-    while (!(address_done && data_done)) begin
-      @(posedge clk);
-      if (!address_done && elapsed >= address_delay && axil_awready_s) begin
-        address_done = 1'b1;
-        axil_awvalid <= 1'b0;
-      end
-      if (!data_done && elapsed >= data_delay && axil_wready_s) begin
-        data_done = 1'b1;
-        axil_wvalid <= 1'b0;
-      end
-      elapsed++;
-      if (!address_done && elapsed == address_delay) begin
-        axil_awvalid <= 1'b1;
-        axil_awaddr  <= address;
-      end
-      if (!data_done && elapsed == data_delay) begin
-        axil_wvalid <= 1'b1;
-        axil_wdata  <= data;
-        axil_wstrb  <= strobe;
-      end
-      if (elapsed > AXIL_TIMEOUT) fail_now($sformatf("write to %02h not accepted", address));
-    end
-    write_accept_cycle = cycle;
-
-    axil_bready <= 1'b1;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > AXIL_TIMEOUT) fail_now($sformatf("no write response from %02h", address));
-    end while (!axil_bvalid_s);
-    response = axil_bresp_s;
-    axil_bready <= 1'b0;
+    u_axil.write(address, data, strobe, address_delay, data_delay, response);
+    if (u_axil.failure != "") fail_now(u_axil.failure);
   endtask
 
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address,
                            output logic [AXIL_DATA_W-1:0] data, output logic [1:0] response);
-    int waited = 0;
-    axil_arvalid <= 1'b1;
-    axil_araddr  <= address;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > AXIL_TIMEOUT) fail_now($sformatf("read of %02h not accepted", address));
-    end while (!axil_arready_s);
-    read_accept_cycle = cycle;
-    axil_arvalid <= 1'b0;
-    axil_rready  <= 1'b1;
-
-    @(posedge clk);
-    if (!axil_rvalid_s) begin
+    u_axil.read(address, data, response);
+    if (u_axil.failure != "") fail_now(u_axil.failure);
+    if (u_axil.read_data_cycle != u_axil.read_accept_cycle + 1) begin
       check_error($sformatf("read of %02h: RVALID not in the cycle after the AR handshake", address
                   ));
-      waited = 0;
-      do begin
-        @(posedge clk);
-        waited++;
-        if (waited > AXIL_TIMEOUT) fail_now($sformatf("no read data from %02h", address));
-      end while (!axil_rvalid_s);
     end
-    data = axil_rdata_s;
-    response = axil_rresp_s;
-    axil_rready <= 1'b0;
   endtask
 
   task automatic reg_write(
@@ -731,9 +538,8 @@ module sop_tb_top;
   task automatic assert_reset();
     rst_n <= 1'b0;
     @(negedge clk);
-    reset_generation++;
-    job_queue.delete();
-    llr_queue.delete();
+    u_job.flush();
+    u_llr.flush();
     expected_queue.delete();
     clear_tallies();
   endtask
@@ -746,8 +552,8 @@ module sop_tb_top;
   endtask
 
   task automatic wait_idle();
-    while (expected_queue.size() != 0 || job_queue.size() != 0 || llr_queue.size() != 0 ||
-           job_busy || llr_busy) begin
+    while (expected_queue.size() != 0 || u_job.pending() != 0 || u_llr.pending() != 0 ||
+           u_job.busy || u_llr.busy) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -813,12 +619,14 @@ module sop_tb_top;
   endtask
 
   task automatic test_backpressure();
-    vary_flow = 1'b1;
-    job_gap_percent = 30;
+    u_llr.vary_gaps   = 1'b1;
+    u_sink.vary_ready = 1'b1;
+    u_job.gap_percent = 30;
     submit_all();
     wait_idle();
-    vary_flow = 1'b0;
-    res_ready_percent = 100;
+    u_llr.vary_gaps = 1'b0;
+    u_sink.vary_ready = 1'b0;
+    u_sink.ready_percent = 100;
     check_registers();
   endtask
 
@@ -829,7 +637,7 @@ module sop_tb_top;
       int e = descriptor_e(vector_descriptor[i]);
       longint latency;
       wait_idle();
-      latency = ticket_header_cycle[ticket] - ticket_last_beat_cycle[ticket];
+      latency = ticket_header_cycle[ticket] - u_llr.last_beat_cycle(ticket);
       $display("latency: %0d cycles (N = %0d, K = %0d, E = %0d)", latency, 1 << code_log(k, e), k,
                e);
       if (code_log(k, e) == N_LOG_MAX && k == K_MAX && latency > longint'(LATENCY_TARGET)) begin
@@ -845,7 +653,7 @@ module sop_tb_top;
     first = submit(0);
     for (int i = 1; i < file_vectors; i++) void'(submit(i));
     wait_idle();
-    elapsed = ticket_last_cycle[ticket_vector.size()-1] - ticket_job_cycle[first];
+    elapsed = ticket_last_cycle[ticket_vector.size()-1] - u_job.accept_cycle(first);
     $display("throughput: %0d cycles for %0d candidates", elapsed, file_vectors);
     if (file_vectors != THROUGHPUT_CANDIDATES) begin
       check_error(
@@ -862,10 +670,10 @@ module sop_tb_top;
     logic [AXIL_DATA_W-1:0] status;
     int waited = 0;
     int hold = 3 * cycle_bound(K_MAX, E_MAX);
-    res_stall = 1'b1;
+    u_sink.stall = 1'b1;
     submit_all();
 
-    while (!(job_busy && job_wait_cycles > 32)) begin
+    while (!(u_job.busy && u_job.wait_cycles > 32)) begin
       @(posedge clk);
       waited++;
       if (waited > hold) begin
@@ -890,10 +698,10 @@ module sop_tb_top;
       check_error($sformatf("STATUS.DESC_COUNT is %0d after the stall", status[4:0]));
     end
 
-    res_stall = 1'b0;
-    res_ready_percent = 70;
+    u_sink.stall = 1'b0;
+    u_sink.ready_percent = 70;
     wait_idle();
-    res_ready_percent = 100;
+    u_sink.ready_percent = 100;
     check_registers();
   endtask
 
@@ -902,6 +710,8 @@ module sop_tb_top;
     logic [1:0] read_response;
     logic [AXIL_DATA_W-1:0] data;
     longint first_edge;
+    longint job_cycle;
+    longint first_beat_cycle;
 
     // job and llr models hold their first beat through reset
     rst_n <= 1'b1;
@@ -910,27 +720,30 @@ module sop_tb_top;
       axil_write(REG_IRQ_ENABLE, 32'h3, 4'hF, 0, 0, write_response);
       axil_read(REG_ID, data, read_response);
     join
-    if (write_accept_cycle != first_edge)
+    if (u_axil.write_accept_cycle != first_edge)
       check_error("AW and W not accepted in the first cycle after reset");
-    if (read_accept_cycle != first_edge)
+    if (u_axil.read_accept_cycle != first_edge)
       check_error("AR not accepted in the first cycle after reset");
     if (write_response != RESP_OKAY) check_error("write after reset: bad response");
     if (read_response != RESP_OKAY || data != ID_VALUE) begin
       check_error($sformatf("ID after reset reads %08h, response %b", data, read_response));
     end
 
-    while (ticket_job_cycle[ticket] < 0 || ticket_first_beat_cycle[ticket] < 0) begin
+    job_cycle = u_job.accept_cycle(ticket);
+    first_beat_cycle = u_llr.first_beat_cycle(ticket);
+    while (job_cycle < 0 || first_beat_cycle < 0) begin
       @(posedge clk);
       if (cycle > first_edge + longint'(cycle_bound(K_MAX, E_MAX)))
         fail_now("first candidate after reset stuck");
+      job_cycle = u_job.accept_cycle(ticket);
+      first_beat_cycle = u_llr.first_beat_cycle(ticket);
     end
-    if (ticket_job_cycle[ticket] != first_edge)
+    if (job_cycle != first_edge)
       check_error("job port did not accept in the first cycle after reset");
-    if (ticket_first_beat_cycle[ticket] - ticket_job_cycle[ticket] > longint'(LLR_START_LIMIT)) begin
-      check_error($sformatf(
-                  "first LLR beat accepted %0d cycles after its descriptor",
-                  ticket_first_beat_cycle[ticket] - ticket_job_cycle[ticket]
-                  ));
+    if (first_beat_cycle - job_cycle > longint'(LLR_START_LIMIT)) begin
+      check_error(
+          $sformatf(
+          "first LLR beat accepted %0d cycles after its descriptor", first_beat_cycle - job_cycle));
     end
   endtask
 
@@ -944,19 +757,19 @@ module sop_tb_top;
 
     // reset inside an llr packet
     submit_all();
-    while (!(llr_busy && llr_ticket >= 1 && llr_beats_sent >= 1 &&
-             llr_beats_sent < llr_beats_total)) begin
+    while (!(u_llr.busy && u_llr.id >= 1 && u_llr.beats_sent >= 1 &&
+             u_llr.beats_sent < u_llr.beats_total)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) fail_now("no llr packet in progress to cut");
     end
     repeat ($urandom_range(
-        llr_beats_total - llr_beats_sent - 1
+        u_llr.beats_total - u_llr.beats_sent - 1
     )) begin
-      if (llr_beats_sent < llr_beats_total - 1) @(posedge clk);
+      if (u_llr.beats_sent < u_llr.beats_total - 1) @(posedge clk);
     end
-    $display("[%0d] reset in beat %0d of %0d, %0d results before", cycle, llr_beats_sent,
-             llr_beats_total, count_results);
+    $display("[%0d] reset in beat %0d of %0d, %0d results before", cycle, u_llr.beats_sent,
+             u_llr.beats_total, count_results);
     assert_reset();
     repeat ($urandom_range(2, 6)) @(posedge clk);
     for (int i = file_vectors - 1; i >= 0; i--) begin
@@ -981,15 +794,15 @@ module sop_tb_top;
     if (cut_index < 0) begin
       check_error("no candidate with payload beats to cut its result");
     end else begin
-      hold_after_header = 1'b1;
+      u_sink.hold_after_header = 1'b1;
       void'(submit(cut_index));
       waited = 0;
-      while (!sink_held) begin
+      while (!u_sink.held) begin
         @(posedge clk);
         waited++;
         if (waited > limit) fail_now("no result header to cut");
       end
-      hold_after_header = 1'b0;
+      u_sink.hold_after_header = 1'b0;
       $display("[%0d] reset inside a result packet", cycle);
       reset_block($urandom_range(1, 5));
       submit_all();
@@ -1008,13 +821,13 @@ module sop_tb_top;
       axil_write(REG_IRQ_ENABLE, {30'b0, new_value}, 4'hF, 0, 0, write_response);
       axil_read(REG_IRQ_ENABLE, data, read_response);
     join
-    together = (write_accept_cycle == read_accept_cycle);
-    expected = (read_accept_cycle <= write_accept_cycle) ? old_value : new_value;
+    together = (u_axil.write_accept_cycle == u_axil.read_accept_cycle);
+    expected = (u_axil.read_accept_cycle <= u_axil.write_accept_cycle) ? old_value : new_value;
     if (data[1:0] != expected || write_response != RESP_OKAY || read_response != RESP_OKAY) begin
       check_error($sformatf(
                   "IRQ_ENABLE read with a write (read at %0d, write at %0d): %08h",
-                  read_accept_cycle,
-                  write_accept_cycle,
+                  u_axil.read_accept_cycle,
+                  u_axil.write_accept_cycle,
                   data
                   ));
     end
@@ -1183,22 +996,6 @@ module sop_tb_top;
 
   initial begin : main
     rst_n = 1'b0;
-    axil_awvalid = 1'b0;
-    axil_awaddr = '0;
-    axil_wvalid = 1'b0;
-    axil_wdata = '0;
-    axil_wstrb = '0;
-    axil_bready = 1'b0;
-    axil_arvalid = 1'b0;
-    axil_araddr = '0;
-    axil_rready = 1'b0;
-    reset_generation = 0;
-    job_gap_percent = 0;
-    llr_gap_percent = 0;
-    res_ready_percent = 100;
-    vary_flow = 1'b0;
-    res_stall = 1'b0;
-    hold_after_header = 1'b0;
     candidates_passed = 0;
     candidates_failed = 0;
     check_errors = 0;
