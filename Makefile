@@ -4,7 +4,7 @@ JOBS ?= 4
 
 RTL_LIST := rtl/sop_top.f
 
-.PHONY: all lint test elab formal coverage mutants synth accuracy tables clean
+.PHONY: all lint test elab formal coverage mutants synth gls accuracy tables clean
 
 all: lint elab test
 
@@ -33,6 +33,9 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)
+
+gls:
+	bash scripts/run_gls.sh $(BUILD)
 
 accuracy:
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432

@@ -80,6 +80,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
+| `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI |
 | `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
 
