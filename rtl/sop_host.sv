@@ -1,6 +1,8 @@
 module sop_host
   import sop_pkg::*;
-(
+#(
+    parameter int DESC_QUEUE_DEPTH = DESC_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -77,7 +79,9 @@ module sop_host
   assign unused_prot = {i_axil_awprot, i_axil_arprot};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sop_host_seq u_seq (
+  sop_host_seq #(
+      .DESC_QUEUE_DEPTH(DESC_QUEUE_DEPTH)
+  ) u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_job_tvalid     (i_job_tvalid),
@@ -167,6 +171,64 @@ module sop_host
   assert property (@(posedge i_clk) !i_rst_n |-> !o_job_tready && !o_res_tvalid
       && !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid
       && !o_axil_rvalid && !o_rx_cmd_valid && !o_pat_cmd_valid && !o_dec_start);
+
+  // An accepted descriptor without a result is in the descriptor queue, the load slot or
+  // the ready queue (four together), or one of three among the decode stage, the result
+  // queue and a header that has left the result queue.
+  localparam int PENDING_MAX = DESC_QUEUE_DEPTH + 7;
+  localparam int PENDING_W = $clog2(PENDING_MAX + 1);
+  localparam int PENDING_DEPTH = 2 ** PENDING_W;
+  localparam int PENDING_COUNT_W = PENDING_W + 1;
+
+  // tags of accepted descriptors without a result, oldest first
+  logic [PENDING_DEPTH-1:0][TAG_W-1:0] pending_tag_r;
+  logic [PENDING_W-1:0] pending_wr_r;
+  logic [PENDING_W-1:0] pending_rd_r;
+  logic [PENDING_COUNT_W-1:0] pending_count_r;
+  logic res_header_next_r;
+  logic job_accept;
+  logic header_sent;
+  // only the tags are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  descriptor_t job_descriptor;
+  result_header_t res_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job_accept = i_job_tvalid && o_job_tready;
+  assign header_sent = o_res_tvalid && i_res_tready && res_header_next_r;
+  assign job_descriptor = descriptor_t'(i_job_tdata);
+  assign res_header = result_header_t'(o_res_tdata);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_wr_r      <= '0;
+      pending_rd_r      <= '0;
+      pending_count_r   <= '0;
+      res_header_next_r <= 1'b1;
+    end else begin
+      if (job_accept) begin
+        pending_tag_r[pending_wr_r] <= job_descriptor.tag;
+        pending_wr_r <= pending_wr_r + 1'b1;
+      end
+      if (header_sent) begin
+        pending_rd_r <= pending_rd_r + 1'b1;
+      end
+      pending_count_r <= pending_count_r + PENDING_COUNT_W'(job_accept)
+          - PENDING_COUNT_W'(header_sent);
+      if (o_res_tvalid && i_res_tready) begin
+        res_header_next_r <= o_res_tlast;
+      end
+    end
+  end
+
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_sent |-> pending_count_r != '0);
+  a_result_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      header_sent |-> res_header.tag == pending_tag_r[pending_rd_r]);
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_count_r <= PENDING_COUNT_W'(PENDING_MAX));
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
 module sop_host_seq
   import sop_pkg::*;
-(
+#(
+    parameter int DESC_QUEUE_DEPTH = DESC_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -51,7 +53,7 @@ module sop_host_seq
 
   localparam int READY_DEPTH = 4;
   localparam int READY_COUNT_W = $clog2(READY_DEPTH + 1);
-  localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int DESC_COUNT_W = $clog2(DESC_QUEUE_DEPTH + 1);
   localparam int DESC_E_W = 16;
   localparam int CODE_W = 16;
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
@@ -183,7 +185,7 @@ module sop_host_seq
 
   sop_fifo #(
       .WIDTH ($bits(desc_entry_t)),
-      .DEPTH (DESC_DEPTH),
+      .DEPTH (DESC_QUEUE_DEPTH),
       .IN_RAM(1'b1)
   ) u_desc_queue (
       .i_clk      (i_clk),

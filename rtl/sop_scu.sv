@@ -461,6 +461,68 @@ module sop_scu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_leaf_valid |=> !o_tree_done);
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_leaf_valid && o_tree_done));
+
+  // walk length against the schedule
+  localparam int WALK_W = 12;
+
+  logic walk_r;
+  logic [WALK_W-1:0] walk_elapsed_r;
+  logic [WALK_W-1:0] walk_leaf_cost_r;
+  logic walk_surv_wait_r;
+  logic [WALK_W-1:0] walk_budget;
+  logic [WALK_W-1:0] walk_exact;
+
+  // A payload leaf costs the survivor latency d plus one, a crc leaf one cycle and the
+  // last leaf saves x.
+  function automatic logic [WALK_W-1:0] walk_cycles(
+      logic [N_LOG_W-1:0] n_log, logic [WALK_W-1:0] leaf_cost, leaf_kind_e last_kind);
+    logic [WALK_W-1:0] n_eighth;
+    logic [WALK_W-1:0] last_saving;
+    n_eighth = WALK_W'(1) << (n_log - N_LOG_W'(3));
+    unique case (last_kind)
+      LEAF_PAYLOAD: last_saving = WALK_W'(2);
+      LEAF_CRC: last_saving = WALK_W'(1);
+      default: last_saving = '0;
+    endcase
+    return n_eighth * WALK_W'(n_log + N_LOG_W'(11)) + (n_eighth >> 1) + leaf_cost + WALK_W'(4)
+        - last_saving;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r           <= 1'b0;
+      walk_elapsed_r   <= '0;
+      walk_leaf_cost_r <= '0;
+      walk_surv_wait_r <= 1'b0;
+    end else begin
+      if (walk_r) begin
+        walk_elapsed_r <= walk_elapsed_r + WALK_W'(1);
+      end
+      if ((o_leaf_valid && o_leaf_type.kind != LEAF_FROZEN) || walk_surv_wait_r) begin
+        walk_leaf_cost_r <= walk_leaf_cost_r + WALK_W'(1);
+      end
+      walk_surv_wait_r <= (walk_surv_wait_r || (o_leaf_valid && o_leaf_type.kind == LEAF_PAYLOAD))
+          && !i_surv_valid;
+      if (o_tree_done || i_abort) begin
+        walk_r <= 1'b0;
+      end
+      if (i_dec_start) begin
+        walk_r           <= 1'b1;
+        walk_elapsed_r   <= WALK_W'(1);
+        walk_leaf_cost_r <= '0;
+        walk_surv_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign walk_budget = walk_cycles(n_log_r, walk_leaf_cost_r, LEAF_FROZEN);
+  assign walk_exact  = walk_cycles(n_log_r, walk_leaf_cost_r, o_leaf_type.kind);
+
+  a_walk_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> walk_elapsed_r <= walk_budget);
+  a_walk_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tree_done |-> walk_r && walk_elapsed_r <= walk_exact);
 `endif
 
 endmodule

@@ -40,6 +40,9 @@ check() {
 
 net_sby="$root/dv/formal/select_net/select_net.sby"
 own_sby="$root/dv/formal/ownership/ownership.sby"
+order_sby="$root/dv/formal/host_order/host_order.sby"
+walk_sby="$root/dv/formal/scu_progress/scu_progress.sby"
+order_depth=$(sed -nE 's/.*parameter int DESC_QUEUE_DEPTH = ([0-9]+).*/\1/p' "$root/dv/formal/host_order/host_order_formal.sv")
 cycles=$(sed -nE 's/.*localparam int CYCLES = ([0-9]+);.*/\1/p' "$root/dv/formal/ownership/tb_ownership.sv")
 scu_cycles=$(sed -nE 's/.*localparam int CYCLES = ([0-9]+);.*/\1/p' "$root/dv/formal/ownership/tb_ownership_scu.sv")
 
@@ -67,6 +70,23 @@ check ownership_scu \
   "Verilator, sop_scu and sop_pathmem against eager-copy versions, ${scu_cycles} random cycles, N = 32 to 512" \
   240 '^PASS$' \
   bash "$root/dv/formal/ownership/run.sh" "$build" scu
+
+check host_order \
+  "$(sby_option "$order_sby" mode prove) by k-induction, depth $(sby_option "$order_sby" depth prove) half-cycle steps, descriptor queue of ${order_depth}" \
+  300 'DONE \(PASS' \
+  bash "$root/dv/formal/host_order/run.sh" "$build" prove
+
+check host_order_cover \
+  "$(sby_option "$order_sby" mode cover), depth $(sby_option "$order_sby" depth cover) half-cycle steps, every kind of result and a full host" \
+  180 'DONE \(PASS' \
+  bash "$root/dv/formal/host_order/run.sh" "$build" cover
+
+for task in n32 n64; do
+  check "scu_progress_$task" \
+    "$(sby_option "$walk_sby" mode prove) by k-induction, depth $(sby_option "$walk_sby" depth prove) cycles, N = ${task#n}" \
+    300 'DONE \(PASS' \
+    bash "$root/dv/formal/scu_progress/run.sh" "$build" "$task"
+done
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -76,7 +76,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
 | `make test` | model self-checks, four unit testbenches and the top-level tests of `dv/tests.list` |
-| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics) and of the row-pointer ownership (N = 32) |
+| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) |
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
@@ -137,4 +137,6 @@ decoded candidate by the testbench.
   the equivalence holds only for legal jobs. Mutant m23 is proved equivalent
   by eqy.
 - The ownership proof of `make formal` covers N = 32. Longer codes are checked
-  by a random simulation of `sop_scu` with `sop_pathmem`.
+  by a random simulation of `sop_scu` with `sop_pathmem`. The tree-walk length
+  proof covers N = 32 and 64, and the result-order proof a descriptor queue of
+  four entries. Their concurrent assertions check every size in simulation.
