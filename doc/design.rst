@@ -20,8 +20,8 @@ Unit            Contents
                 formatter, interrupt, counters
 ``sop_ratercv`` LLR stream port, rate recovery, two channel buffers
 ``sop_pattern`` reliability ROMs, leaf-pattern setup, two leaf-type tables
-``sop_scu``     tree-walk schedule, 64 f/g elements, internal LLR banks, flop
-                levels, partial sums, read crossbar
+``sop_scu``     tree-walk schedule, 64 f/g elements, internal LLR banks,
+                partial sums, read crossbar
 ``sop_pathmem`` row-pointer table, survivor history, traceback
 ``sop_select``  path metrics, order values, live mask, selection network
 ``sop_crc``     running CRC syndrome per slot, CRC-leaf pruning, winner
@@ -182,17 +182,18 @@ because the macro returns undefined data then.
 Storage               Organization                     Port  ASAP7 macro
 ===================== ================================ ===== ====================
 channel buffers       2 buffers x 2 halves x 32 x 64   1R1W  4 fakeregfile_64x64
-internal LLR banks    8 slots x 2 halves x 32 x 64     1R1W  16 fakeregfile_64x64
+internal LLR banks    8 rows x 2 halves x 64 x 64      1R1W  16 fakeregfile_64x64
+                      (34 words used)
 pi(k) tables          2 x 21 x 64 (8 entries a word)   1R1W  1 fakeregfile_64x64
 survivor history      256 x 32 (140 used)              1RW   1 fakeram7_256x32
 payload index of rows 256 x 8 (140 used)               1RW   1 fakeram_512x8
-flop LLR levels 1-3   8 rows x 14 LLRs                 flops row-gated
-partial sums 0 to 5   8 rows x 63 bits                 flops byte-gated
-partial sums 6 and 7  8 + 16 words x 64 (a byte a row) 1R1W  2 fakeregfile_64x64
+partial sums 0 to 3   8 rows x 15 bits                 flops level-gated
+partial sums 4 to 7   2 + 4 + 8 + 16 words x 64        1R1W  4 fakeregfile_64x64
+                      (a byte a row)
 descriptor queue      16 x 56 bits                     1R1W  1 fakeregfile_64x64
 ===================== ================================ ===== ====================
 
-Row-written flop arrays and the row-pointer levels are clocked through ``sop_clock_gate`` (a latch-based
+The block has 28 macros. Row-written flop arrays and the row-pointer levels are clocked through ``sop_clock_gate`` (a latch-based
 gate in simulation, ``ICGx1_ASAP7_75t_R`` in synthesis), which removes the hold
 multiplexer of every flop.
 
@@ -229,29 +230,79 @@ f/g elements. Internal LLRs are stored in sign-magnitude form, which shrinks
 the f element to a comparator and a multiplexer, and the leaf LLR is converted
 back to two's complement at the leaf event.
 
-The schedule has an issue stage and a compute stage. Bank and channel reads
-are issued in the issue stage, and in the compute stage the data passes the
-8-to-1 crossbar, the partial-sum XOR and the f/g elements into the bank write
-port or the flop levels. Flop levels are read in the compute stage, so only an
-operation at level 5, whose result the next operation reads from a bank, needs
-a read-after-write bubble (32 at N = 512). A frozen leaf costs no cycle, a CRC
-leaf costs one and a payload leaf costs the survivor latency of
-``sop_select`` plus one, which is two cycles.
+The schedule has an issue stage and a compute stage. Bank, channel and
+partial-sum macro reads are issued in the issue stage. In the compute stage the
+data passes the 8-to-1 crossbar, the partial-sum XOR and the f/g elements into
+the bank write ports. A frozen leaf costs no cycle, a CRC leaf costs one and a
+payload leaf costs the survivor latency of ``sop_select`` plus one, which is
+two cycles.
+
+Internal LLR levels
+~~~~~~~~~~~~~~~~~~~
+
+Every internal level 1 to 8 of a row is held in the row's two banks, the lower
+half of the level in one and the upper half in the other. Level n is the
+channel buffer and level 0 is the leaf LLR, which is not stored.
+
+========= ========================== ===========================================
+Level v   Word of each bank          Content of a word
+========= ========================== ===========================================
+1 to 3    32 + v                     2^(v-1) LLRs in lanes 0 up, the other
+                                     lanes unused
+4 to 8    2^(v-4) + c, c from 0 to   LLRs 8c to 8c + 7 of the half
+          2^(v-4) - 1
+========= ========================== ===========================================
+
+Words 0, 32 and 36 to 63 are not used. The word of a level is an OR of a base
+and the word index, never an add. An operation at level s of at least 5
+produces word c of level s - 1 in its word c. It is word c of the lower half
+for c below 2^(s-5) and word c - 2^(s-5) of the upper half otherwise. An
+operation at level s of at most 4 produces the whole level s - 1 in lanes 0 to 2^(s-1) - 1
+of one word. Both banks are written in that cycle at word 32 + s - 1, the lower
+bank with the word as it is and the upper bank with the word shifted down by
+2^(s-2) lanes, so that lane i of both halves meets in f/g element i.
+
+Read after write
+~~~~~~~~~~~~~~~~
+
+A bank read issued in cycle t takes the word at the edge that ends cycle t, and
+the macro does not allow a write of the same word at that edge. The operation
+after an operation at level s is an f operation at level s - 1, which reads
+word c of both halves in its word c. For s of at least 6 the upper word c is
+written 2^(s-5) - 1 cycles or more before that read. For s of at most 5 the
+last written word would be read in its write cycle, so the walk leaves one
+issue cycle idle (a bubble) before every f operation at levels 1 to 4. That is
+
+.. code-block:: none
+
+   N/2 + N/4 + N/8 + N/16 = 15N/16
+
+bubbles per decode, 480 at N = 512, for every K and E. No other operation reads
+a level written in the cycle before. A g operation at level s reads level s,
+which was written before the f operation of the same node, and the operation
+after a leaf is a g operation.
 
 The cycles from ``dec_start`` to ``tree_done`` are
 
 .. code-block:: none
 
-   (N/8)(n + 11) + N/16 + P(d + 1) + C + 4 - x
+   (N/8)(n + 11) + 15N/16 + P(d + 1) + C + 4 - x
 
 where n = log2 N, P is the number of payload leaves, C the number of CRC
 leaves, d the survivor latency (1) and x is 0, 1 or 2 when the last leaf is
-frozen, CRC or payload. The fixed part is 66, 140, 296, 624 and 1,312 cycles
-for N = 32 to 512. At N = 512 with K = 140 the walk takes at most 1,620 cycles.
-The row selects are decoded to one-hot once per slot and level, and every
-crossbar is an AND-OR. The channel words enter the crossbar as row 0, which
-every slot selects at level n. Bank level v starts at word 2^(v-4), so the
-address is an OR rather than an add.
+frozen, CRC or payload. The first term counts one cycle per word of every f
+and g operation. The fixed part is 94, 196, 408, 848 and 1,760 cycles for
+N = 32 to 512. At N = 512 with K = 140 the walk takes at most 2,068 cycles.
+
+Crossbar
+~~~~~~~~
+
+The row selects are decoded to one-hot once per slot in ``sop_scu`` and enter
+``sop_scu_llrmem`` and ``sop_scu_psum`` as separate wires, and every crossbar
+is an AND-OR of them. The flow maps an 8-to-1 AND-OR of one-hot selects to
+about six cells per output bit. The library has no multiplexer cell, and a
+multiplexer on the three pointer bits maps to about twelve. The channel words
+enter the crossbar as row 0, which every slot selects at level n.
 
 Lazy copy and partial sums
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -263,13 +314,30 @@ operation, a live path never writes a row that another live path still reads.
 ``sop_scu`` asserts this one cycle after every write, when the pointer update
 of that edge is visible.
 
+A bank is read in the issue cycle and its row is chosen in the compute cycle
+with the pointers of that cycle. The pointers change between the two only by a
+survivor update, at the edge that ends the issue cycle of the g operation after
+a payload leaf. That update moves pointers and no data. No bank is written at
+that edge, because the operation then in the compute stage is the leaf
+operation. The word read is therefore the one that the new pointer names.
+
 Row l holds beta_left[j] for levels 0 to n - 2, the re-encoded bits of the
-last left child at level j. Levels 0 to 5 are byte-gated flops. Levels 6 and 7
-are two register-file macros whose words hold one byte of every row, read one
-cycle ahead at issue. A g operation at level s + 1 forms eight bits of
-beta(s) per cycle as the slot's last leaf bit XORed with the bits of the lower
-levels selected by the bit pattern of the position, reading each level through
-R[l][j], and writes them into its own row in the same cycle.
+last left child at level j. Levels 0 to 2 are flops with one clock gate per
+level, and level 3 is one byte of flops per row. Levels 4 to 7 are four
+register-file macros, one per level, and word c of level j holds byte c of
+every row (bits 8l to 8l + 7 for row l). A g operation at level s + 1 forms
+eight bits of beta(s) per cycle as the slot's last leaf bit XORed with the bits
+of the lower levels selected by the bit pattern of the position, reading each
+level through R[l][j], and writes them into its own row in the same cycle.
+
+The macros are read one cycle ahead, at issue of every word of a g operation.
+The first word of a g operation at level 9 reads levels 4 to 7 together, so
+each level needs its own read port. The spare words of the LLR banks and
+channel buffers cannot hold them, because those macros are read in every cycle
+of an operation. Level j is written only by a g operation at
+level j + 1, which is followed by an f operation, and is read only by g
+operations at level j + 2 and above, so it is never read in its write cycle or
+the cycle after.
 
 List selection
 --------------
