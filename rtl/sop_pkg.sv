@@ -22,8 +22,8 @@ package sop_pkg;
   localparam int CHAN_DEPTH = 32;
   localparam int CHAN_ADDR_W = 5;
 
-  // internal llr banks: levels 4 to 8 of one half, 1 + 2 + 4 + 8 + 16 words
-  localparam int BANK_ADDR_W = 5;
+  // internal llr banks: levels 4 to 8 of one half in words 1 to 31, levels 1 to 3 in words 33 to 35
+  localparam int BANK_ADDR_W = 6;
 
   // metrics
   localparam int METRIC_W = 12;

@@ -36,7 +36,8 @@ module sop_scu
 
   localparam int WORD_BITS = 3;
   localparam int FIRST_BANK_LEVEL = 4;
-  localparam int BUBBLE_LEVEL = 5;
+  localparam int SMALL_LEVEL_WORD = 32;
+  localparam int LAST_BUBBLE_LEVEL = 5;
   localparam int TAIL_W = 2;
   localparam int PSUM_LEVELS = N_LOG_MAX - 1;
   // a frozen or crc last leaf at issue cycle t ends the tree at t + 4
@@ -127,8 +128,11 @@ module sop_scu
     return count;
   endfunction
 
-  // words of a level half start at 2^(level-4) in every bank, so a word index is ored in
+  // a level half starts at word 2^(level-4), or is word 32 + level below 4, so a word index is ored in
   function automatic logic [BANK_ADDR_W-1:0] bank_base(logic [N_LOG_W-1:0] level);
+    if (level < N_LOG_W'(FIRST_BANK_LEVEL)) begin
+      return BANK_ADDR_W'(SMALL_LEVEL_WORD) | BANK_ADDR_W'(level);
+    end
     return BANK_ADDR_W'(1 << (int'(level) - FIRST_BANK_LEVEL));
   endfunction
 
@@ -179,16 +183,11 @@ module sop_scu
   end
 
   // bank addresses
-  always_comb begin
-    rd_addr = '0;
-    if (level_r >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
-      rd_addr = bank_base(level_r) | BANK_ADDR_W'(word_r);
-    end
-  end
+  assign rd_addr = bank_base(level_r) | BANK_ADDR_W'(word_r);
 
   always_comb begin
     wr_hi   = 1'b0;
-    wr_addr = '0;
+    wr_addr = bank_base(dest_level);
     if (dest_level >= N_LOG_W'(FIRST_BANK_LEVEL)) begin
       wr_hi = word_r[WORD_BITS'(dest_level-N_LOG_W'(FIRST_BANK_LEVEL))];
       wr_addr = bank_base(dest_level) |
@@ -219,8 +218,8 @@ module sop_scu
       level_nxt = dest_level;
       g_op_nxt  = 1'b0;
       word_nxt  = '0;
-      // the level below is still being written when the next op would read it
-      hold_nxt  = (level_r == N_LOG_W'(BUBBLE_LEVEL));
+      // the next op would read the last written word at its write edge
+      hold_nxt  = (level_r <= N_LOG_W'(LAST_BUBBLE_LEVEL));
     end else if (issue) begin
       level_nxt = next_g_level;
       g_op_nxt  = 1'b1;
@@ -334,22 +333,21 @@ module sop_scu
   end
 
   sop_scu_llrmem u_llrmem (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_en    (issue && level_r >= N_LOG_W'(FIRST_BANK_LEVEL) && level_r != n_log_r),
-      .i_rd_addr  (rd_addr),
-      .i_src_chan (cmp_chan_r),
-      .i_src_level(cmp_level_r),
-      .i_chan_lo  (i_chan_rd_data_lo),
-      .i_chan_hi  (i_chan_rd_data_hi),
-      .i_row_sel  (llr_sel),
-      .o_src_lo   (src_lo),
-      .o_src_hi   (src_hi),
-      .i_wr_en    (cmp_valid_r),
-      .i_wr_level (cmp_dest_level),
-      .i_wr_hi    (cmp_wr_hi_r),
-      .i_wr_addr  (cmp_wr_addr_r),
-      .i_wr_data  (wr_data)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (issue && level_r != n_log_r),
+      .i_rd_addr (rd_addr),
+      .i_src_chan(cmp_chan_r),
+      .i_chan_lo (i_chan_rd_data_lo),
+      .i_chan_hi (i_chan_rd_data_hi),
+      .i_row_sel (llr_sel),
+      .o_src_lo  (src_lo),
+      .o_src_hi  (src_hi),
+      .i_wr_en   (cmp_valid_r),
+      .i_wr_level(cmp_dest_level),
+      .i_wr_hi   (cmp_wr_hi_r),
+      .i_wr_addr (cmp_wr_addr_r),
+      .i_wr_data (wr_data)
   );
 
   assign cmp_dest_level = cmp_level_r - N_LOG_W'(1);

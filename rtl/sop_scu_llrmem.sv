@@ -7,13 +7,12 @@ module sop_scu_llrmem
     input logic                   i_rd_en,
     input logic [BANK_ADDR_W-1:0] i_rd_addr,
 
-    input  logic                           i_src_chan,
-    input  logic [N_LOG_W-1:0]             i_src_level,
-    input  logic [ WORD_W-1:0]             i_chan_lo,
-    input  logic [ WORD_W-1:0]             i_chan_hi,
-    input  logic [      L-1:0][     L-1:0] i_row_sel,
-    output logic [      L-1:0][WORD_W-1:0] o_src_lo,
-    output logic [      L-1:0][WORD_W-1:0] o_src_hi,
+    input  logic                          i_src_chan,
+    input  logic [WORD_W-1:0]             i_chan_lo,
+    input  logic [WORD_W-1:0]             i_chan_hi,
+    input  logic [     L-1:0][     L-1:0] i_row_sel,
+    output logic [     L-1:0][WORD_W-1:0] o_src_lo,
+    output logic [     L-1:0][WORD_W-1:0] o_src_hi,
 
     input logic                               i_wr_en,
     input logic [    N_LOG_W-1:0]             i_wr_level,
@@ -22,23 +21,20 @@ module sop_scu_llrmem
     input logic [          L-1:0][WORD_W-1:0] i_wr_data
 );
 
-  localparam int BANK_WORDS = 32;
-  localparam int LEVEL1_LLRS = 2;
-  localparam int LEVEL2_LLRS = 4;
-  localparam int LEVEL3_LLRS = 8;
+  localparam int BANK_WORDS = 64;
   localparam int FIRST_BANK_LEVEL = 4;
 
   typedef logic [LANES-1:0][LLR_W-1:0] word_t;
 
   word_t bank_lo_data[L];
   word_t bank_hi_data[L];
-  logic [LEVEL1_LLRS-1:0][LLR_W-1:0] level1_r[L];
-  logic [LEVEL2_LLRS-1:0][LLR_W-1:0] level2_r[L];
-  logic [LEVEL3_LLRS-1:0][LLR_W-1:0] level3_r[L];
+  word_t upper_data[L];
   word_t row_lo[L];
   word_t row_hi[L];
-  logic bank_wr;
-  logic [FIRST_BANK_LEVEL-1:1] level_clk;
+  logic stored;
+  logic small_level;
+  logic lo_wr;
+  logic hi_wr;
   word_t xbar_lo[L];
   word_t xbar_hi[L];
   word_t chan_lo;
@@ -58,9 +54,26 @@ module sop_scu_llrmem
     return {value[LLR_W-1], magnitude};
   endfunction
 
-  assign bank_wr = i_wr_en && (i_wr_level >= N_LOG_W'(FIRST_BANK_LEVEL));
+  // a level below 4 fits one word and writes both halves in one cycle
+  assign stored = i_wr_en && (i_wr_level != '0);
+  assign small_level = (i_wr_level < N_LOG_W'(FIRST_BANK_LEVEL));
+  assign lo_wr = stored && (small_level || !i_wr_hi);
+  assign hi_wr = stored && (small_level || i_wr_hi);
 
-  // per-slot banks, lower and upper half of every level
+  // upper half of a small level moves down to lane 0, lanes above it are unused
+  always_comb begin
+    for (int r = 0; r < L; r++) begin
+      upper_data[r] = i_wr_data[r];
+      unique case (i_wr_level)
+        N_LOG_W'(1): upper_data[r][0] = i_wr_data[r][LLR_W+:LLR_W];
+        N_LOG_W'(2): upper_data[r][1:0] = i_wr_data[r][2*LLR_W+:2*LLR_W];
+        N_LOG_W'(3): upper_data[r][3:0] = i_wr_data[r][4*LLR_W+:4*LLR_W];
+        default: ;
+      endcase
+    end
+  end
+
+  // per-row banks, lower and upper half of every level
   for (genvar r = 0; r < L; r++) begin : g_bank
     sop_ram_1r1w #(
         .DEPTH(BANK_WORDS),
@@ -68,7 +81,7 @@ module sop_scu_llrmem
     ) u_lo (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wr_en  (bank_wr && !i_wr_hi),
+        .i_wr_en  (lo_wr),
         .i_wr_addr(i_wr_addr),
         .i_wr_data(i_wr_data[r]),
         .i_wr_mask('1),
@@ -83,9 +96,9 @@ module sop_scu_llrmem
     ) u_hi (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wr_en  (bank_wr && i_wr_hi),
+        .i_wr_en  (hi_wr),
         .i_wr_addr(i_wr_addr),
-        .i_wr_data(i_wr_data[r]),
+        .i_wr_data(upper_data[r]),
         .i_wr_mask('1),
         .i_rd_en  (i_rd_en),
         .i_rd_addr(i_rd_addr),
@@ -93,37 +106,7 @@ module sop_scu_llrmem
     );
   end
 
-  // flop levels 1 to 3, one clock gate per level across the rows
-  for (genvar v = 1; v < FIRST_BANK_LEVEL; v++) begin : g_level_gate
-    sop_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (i_wr_en && i_wr_level == N_LOG_W'(v)),
-        .i_test_en(1'b0),
-        .o_clk    (level_clk[v])
-    );
-  end
-
-  always_ff @(posedge level_clk[1]) begin
-    for (int r = 0; r < L; r++) begin
-      level1_r[r] <= i_wr_data[r][LEVEL1_LLRS*LLR_W-1:0];
-    end
-  end
-
-  always_ff @(posedge level_clk[2]) begin
-    for (int r = 0; r < L; r++) begin
-      level2_r[r] <= i_wr_data[r][LEVEL2_LLRS*LLR_W-1:0];
-    end
-  end
-
-  always_ff @(posedge level_clk[3]) begin
-    for (int r = 0; r < L; r++) begin
-      level3_r[r] <= i_wr_data[r][LEVEL3_LLRS*LLR_W-1:0];
-    end
-  end
-
-  // row sources, input pairs (i, i + half) in matching lanes
   // the channel words enter through row 0, which every slot selects, to save a source mux per slot
-  // lanes above the width of a flop level carry bank data, which the writes of that level drop
   always_comb begin
     for (int r = 0; r < L; r++) begin
       row_lo[r] = bank_lo_data[r];
@@ -132,21 +115,6 @@ module sop_scu_llrmem
         row_lo[r] = chan_lo;
         row_hi[r] = chan_hi;
       end
-      case (i_src_level)
-        N_LOG_W'(1): begin
-          row_lo[r][0] = level1_r[r][0];
-          row_hi[r][0] = level1_r[r][1];
-        end
-        N_LOG_W'(2): begin
-          row_lo[r][1:0] = level2_r[r][1:0];
-          row_hi[r][1:0] = level2_r[r][3:2];
-        end
-        N_LOG_W'(3): begin
-          row_lo[r][3:0] = level3_r[r][3:0];
-          row_hi[r][3:0] = level3_r[r][7:4];
-        end
-        default: ;
-      endcase
     end
   end
 

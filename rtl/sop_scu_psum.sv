@@ -20,7 +20,7 @@ module sop_scu_psum
   localparam int LANE_BITS = 3;
   localparam int STORED_LEVELS = N_LOG_MAX - 1;
   localparam int FIRST_BYTE_LEVEL = LANE_BITS;
-  localparam int FIRST_RAM_LEVEL = 6;
+  localparam int FIRST_RAM_LEVEL = 4;
   localparam int BYTES = (1 << (FIRST_RAM_LEVEL - FIRST_BYTE_LEVEL)) - 1;
   localparam int RAM_LEVELS = STORED_LEVELS - FIRST_RAM_LEVEL;
 
@@ -40,7 +40,7 @@ module sop_scu_psum
   logic [FIRST_BYTE_LEVEL-1:0] small_en;
   logic [FIRST_BYTE_LEVEL-1:0] small_clk;
 
-  // flop level j from 3 to 5 keeps 2^(j-3) bytes, starting at byte 2^(j-3) - 1
+  // a flop level j from 3 up keeps 2^(j-3) bytes, starting at byte 2^(j-3) - 1
   function automatic int byte_base(int level);
     return (1 << (level - FIRST_BYTE_LEVEL)) - 1;
   endfunction
@@ -182,9 +182,9 @@ module sop_scu_psum
     assign beta_byte[b] = byte_r;
   end
 
-  // The two largest levels are kept in macros, one per level, with every row in one 64-bit word.
-  // They are read a cycle ahead for the operation at issue. A level is never read while written,
-  // because a g operation writes only its own destination level and is followed by an f operation.
+  // Levels 4 to 7 are kept in macros, one per level, with byte c of every row in word c. They are
+  // read a cycle ahead for the operation at issue. A level is never read while written, because a
+  // g operation writes only its own destination level and is followed by an f operation.
   for (genvar v = 0; v < RAM_LEVELS; v++) begin : g_ram
     localparam int LEVEL = FIRST_RAM_LEVEL + v;
     localparam int DEPTH = 1 << (LEVEL - FIRST_BYTE_LEVEL);

@@ -7,7 +7,7 @@ multiclock on
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 30
 
 [engines]
 smtbmc bitwuzla

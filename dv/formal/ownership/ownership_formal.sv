@@ -47,6 +47,7 @@ module ownership_formal
   logic [L-1:0] live_nxt;
 
   logic op_fire;
+  logic raw_wait;
   logic op_g;
   logic [N_LOG_W-1:0] g_level;
   logic op_pending_g;
@@ -102,7 +103,9 @@ module ownership_formal
   assign g_level = trailing_zeros(leaf_r) + N_LOG_W'(1);
   assign op_g = (leaf_r != '0) && (level_r == g_level);
   assign op_pending_g = op_g && (word_r == '0);
-  assign op_fire = (phase_r == PH_RUN) && !(i_stall && word_r == '0) && !i_abort;
+  // a bank read at issue meets the write of the op before, so that op waits a cycle
+  assign raw_wait = wrote_r && (wrote_level_r == level_r);
+  assign op_fire = (phase_r == PH_RUN) && !(i_stall && word_r == '0) && !raw_wait && !i_abort;
   assign surv_fire = (phase_r == PH_SURV) && i_surv_go && !i_abort;
   assign dec_start = (phase_r == PH_IDLE) && i_start;
   assign outcome_valid = (phase_r == PH_OUTCOME);
@@ -405,6 +408,7 @@ module ownership_formal
         end
       end
       assert (!wrote_r || wrote_level_r < N_LOG_W'(N_LOG));
+      assert (!(op_fire && wrote_r && wrote_level_r == level_r));
       assert (leaf_r <= LEAF_CNT_W'(LEAVES));
       assert (phase_r != PH_RUN || leaf_r != LEAF_CNT_W'(LEAVES));
       assert (phase_r <= PH_DRAIN);
@@ -445,6 +449,10 @@ module ownership_formal
     a_psum_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[b] |-> psum_held[b]);
   end
+
+  a_no_read_of_last_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_fire && wrote_r |-> wrote_level_r != level_r);
 
   a_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_tree |-> walk_ok && llr_levels_ok);

@@ -232,6 +232,9 @@ module tb_ownership_scu
 
   // the ghost arrays are updated in place, in order, within one edge
   /* verilator lint_off BLKSEQ */
+  int last_write;
+  int last_write_word;
+
   always @(posedge clk) begin
     int level;
     int dest;
@@ -239,6 +242,8 @@ module tb_ownership_scu
     int copy_psum[L][PSUM_LEVELS];
     if (!rst_n) begin
       version = 0;
+      last_write = -1;
+      last_write_word = 0;
       llr_def = '0;
       psum_valid = '0;
     end else begin
@@ -250,6 +255,14 @@ module tb_ownership_scu
       if (u_scu.cmp_valid_r) begin
         level = int'(u_scu.cmp_level_r);
         dest  = level - 1;
+
+        // a bank is read at issue, which is the compute cycle of the op before
+        if (level != int'(dec_n_log) && level == last_write &&
+            int'(u_scu.cmp_word_r) == last_write_word) begin
+          $display("%0t: llr level %0d word %0d read at the edge that writes it", $time, level,
+                   last_write_word);
+          errors++;
+        end
 
         if (level != int'(dec_n_log)) begin
           for (int b = 0; b < L; b++) begin
@@ -302,6 +315,12 @@ module tb_ownership_scu
             end
           end
         end
+      end
+
+      last_write = u_scu.cmp_valid_r ? int'(u_scu.cmp_level_r) - 1 : -1;
+      last_write_word = 0;
+      if (last_write >= 4) begin
+        last_write_word = int'(u_scu.cmp_word_r) % (1 << (last_write - 4));
       end
 
       if (surv_valid) begin

@@ -47,7 +47,7 @@ def leaf_llr(llrs, bits, leaf):
 def schedule_cycles(n_log, kinds, delays):
     """Cycles from dec_start to tree_done of the sop_scu schedule."""
     size = 1 << n_log
-    cycles = size // 8 * (n_log + 11) + size // 16
+    cycles = size // 8 * (n_log + 11) + 15 * size // 16
     for leaf, kind in enumerate(kinds):
         last = leaf == size - 1
         if kind == PAYLOAD:
