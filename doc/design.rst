@@ -121,8 +121,8 @@ LLR of every slot in ``leaf_llr`` (8-bit, saturated) and the leaf's type in
   every live slot whose hard decision differs from its predicted parity bit.
   ``sop_select`` clears those live bits at the edge ending t+1. If no live slot
   is left, ``sop_crc`` also raises ``early_stop`` at t+1.
-- Payload leaf at t: ``sop_select`` raises ``surv_valid`` for one cycle, no
-  later than t+3 (the design takes t+1), with the parent slot and the bit of every new slot. At the
+- Payload leaf at t: ``sop_select`` raises ``surv_valid`` for one cycle at
+  t+1, with the parent slot and the bit of every new slot. At the
   edge ``sop_select`` updates live, metric and order, ``sop_crc`` updates its
   syndromes, ``sop_pathmem`` copies the pointer rows and writes one history
   row, and ``sop_scu`` takes the new bits as each slot's last leaf bit.
@@ -257,10 +257,11 @@ Words 0, 32 and 36 to 63 are not used. The word of a level is an OR of a base
 and the word index, never an add. An operation at level s of at least 5
 produces word c of level s - 1 in its word c. It is word c of the lower half
 for c below 2^(s-5) and word c - 2^(s-5) of the upper half otherwise. An
-operation at level s of at most 4 produces the whole level s - 1 in lanes 0 to 2^(s-1) - 1
-of one word. Both banks are written in that cycle at word 32 + s - 1, the lower
+operation at level s from 2 to 4 produces the whole level s - 1 in lanes 0 to
+2^(s-1) - 1 of one word. Both banks are written in that cycle at word 32 + s - 1, the lower
 bank with the word as it is and the upper bank with the word shifted down by
-2^(s-2) lanes, so that lane i of both halves meets in f/g element i.
+2^(s-2) lanes, so that lane i of both halves meets in f/g element i. An
+operation at level 1 yields the leaf LLR and writes no bank.
 
 Read after write
 ~~~~~~~~~~~~~~~~
@@ -297,7 +298,7 @@ N = 32 to 512. At N = 512 with K = 140 the walk takes at most 2,068 cycles.
 Crossbar
 ~~~~~~~~
 
-The row selects are decoded to one-hot once per slot in ``sop_scu`` and enter
+The row selects are decoded to one-hot once per slot and level in ``sop_scu`` and enter
 ``sop_scu_llrmem`` and ``sop_scu_psum`` as separate wires, and every crossbar
 is an AND-OR of them. The flow maps an 8-to-1 AND-OR of one-hot selects to
 about six cells per output bit. The library has no multiplexer cell, and a

@@ -278,9 +278,9 @@ decode starts when the result port is ready, where n = log2 N:
 
 .. code-block:: none
 
-   B(N, K) = (N/8)(n + 11) + 15N/16 + 5K + 64
+   B(N, K) = (N/8)(n + 11) + 15N/16 + 3K + 64
 
-At N = 512 and K = 140 this is 2,524 cycles, and at N = 32 and K = 1 it is 163.
+At N = 512 and K = 140 this is 2,244 cycles, and at N = 32 and K = 1 it is 161.
 The CYCLES field of the result never exceeds it.
 
 Before its decode starts a candidate waits for at most one decode ahead of it

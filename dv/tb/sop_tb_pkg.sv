@@ -76,7 +76,7 @@ package sop_tb_pkg;
   function automatic int cycle_bound(int k, int e);
     int n_log = code_log(k, e);
     int n = 1 << n_log;
-    return (n / 8) * (n_log + 11) + 15 * n / 16 + 5 * k + 64;
+    return (n / 8) * (n_log + 11) + 15 * n / 16 + 3 * k + 64;
   endfunction
 
   // random draws of the stream models
