@@ -1,3 +1,6 @@
+// Kept as its own block in synthesis. Merged into sop_scu it maps to more cells, and the
+// per-unit report no longer shows it.
+(* keep_hierarchy *)
 module sop_scu_pe
   import sop_pkg::*;
 (
@@ -13,53 +16,70 @@ module sop_scu_pe
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     logic sign_a;
     logic sign_b;
-    logic [MAG_W-1:0] mag_a;
-    logic [MAG_W-1:0] mag_b;
-    logic [MAG_W:0] borrow;
-    logic a_smaller;
-    logic [MAG_W-1:0] mag_large;
-    logic [MAG_W-1:0] mag_small;
-    logic same_sign;
-    logic [MAG_W-1:0] addend;
+    logic add;
     logic [MAG_W:0] carry;
-    logic [MAG_W-1:0] mag_sum;
-    logic overflow;
-    logic [MAG_W-1:0] g_mag;
-    logic g_sign;
+    logic [MAG_W:0] differ;
+    logic [MAG_W-1:0] sum;
+    logic a_smaller;
+    logic negate;
+    logic saturate;
+    logic take_a;
+    logic take_b;
+    logic [MAG_W-1:0] mag;
+    logic sign;
 
     // operands are sign-magnitude, and the sign of a is flipped for g with u = 1
     assign sign_a = i_a[k][LLR_W-1] ^ (i_g && i_u[k]);
     assign sign_b = i_b[k][LLR_W-1];
-    assign mag_a = i_a[k][MAG_W-1:0];
-    assign mag_b = i_b[k][MAG_W-1:0];
 
-    // The compare and the add are written as ripple chains. The flow maps every + and < to a
-    // prefix tree, which is several times larger, and this path has the slack for a ripple.
-    assign borrow[0] = 1'b0;
-    for (genvar i = 0; i < MAG_W; i++) begin : g_borrow
-      assign borrow[i+1] = (!mag_a[i] && mag_b[i]) || (!mag_a[i] && borrow[i]) ||
-          (mag_b[i] && borrow[i]);
+    // g adds magnitudes of equal signs, every other case forms |a| - |b|
+    assign add = i_g && (sign_a == sign_b);
+    assign carry[0] = !add;
+    assign differ[0] = 1'b0;
+
+    for (genvar i = 0; i < MAG_W; i++) begin : g_adder
+      sop_scu_pe_adder u_adder (
+          .i_mag_a (i_a[k][i]),
+          .i_mag_b (i_b[k][i]),
+          .i_add   (add),
+          .i_carry (carry[i]),
+          .i_differ(differ[i]),
+          .o_carry (carry[i+1]),
+          .o_differ(differ[i+1]),
+          .o_sum   (sum[i])
+      );
     end
 
-    assign a_smaller = borrow[MAG_W];
-    assign mag_large = a_smaller ? mag_b : mag_a;
-    assign mag_small = a_smaller ? mag_a : mag_b;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_differ;
+    assign unused_differ = differ[MAG_W];
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // g adds magnitudes of equal signs and subtracts the smaller one otherwise
-    assign same_sign = sign_a == sign_b;
-    assign addend = same_sign ? mag_small : ~mag_small;
-    assign carry[0] = !same_sign;
-    for (genvar i = 0; i < MAG_W; i++) begin : g_carry
-      assign mag_sum[i] = mag_large[i] ^ addend[i] ^ carry[i];
-      assign carry[i+1] = (mag_large[i] && addend[i]) || (mag_large[i] && carry[i]) ||
-          (addend[i] && carry[i]);
+    // a borrow out of the difference means |a| < |b|
+    assign a_smaller = !carry[MAG_W];
+    assign negate = i_g && !add && a_smaller;
+    assign saturate = add && carry[MAG_W];
+    assign take_a = !i_g && a_smaller;
+    assign take_b = !i_g && !a_smaller;
+
+    for (genvar i = 0; i < MAG_W; i++) begin : g_output
+      sop_scu_pe_output u_output (
+          .i_sum     (sum[i]),
+          .i_differ  (differ[i]),
+          .i_mag_a   (i_a[k][i]),
+          .i_mag_b   (i_b[k][i]),
+          .i_g       (i_g),
+          .i_negate  (negate),
+          .i_saturate(saturate),
+          .i_take_a  (take_a),
+          .i_take_b  (take_b),
+          .o_mag     (mag[i])
+      );
     end
 
-    assign overflow = same_sign && carry[MAG_W];
-    assign g_mag = mag_sum | {MAG_W{overflow}};
-    assign g_sign = a_smaller ? sign_b : sign_a;
-
-    assign o_llr[k] = i_g ? {g_sign, g_mag} : {sign_a ^ sign_b, mag_small};
+    // g takes the sign of the larger magnitude, and of a when they are equal
+    assign sign = i_g ? (a_smaller ? sign_b : sign_a) : sign_a ^ sign_b;
+    assign o_llr[k] = {sign, mag};
   end
 
 endmodule

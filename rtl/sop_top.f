@@ -14,6 +14,8 @@ rtl/sop_pattern_eligible.sv
 rtl/sop_pattern_setup.sv
 rtl/sop_pattern_stream.sv
 rtl/sop_pattern.sv
+rtl/sop_scu_pe_adder.sv
+rtl/sop_scu_pe_output.sv
 rtl/sop_scu_pe.sv
 rtl/sop_scu_llrmem.sv
 rtl/sop_scu_psum.sv

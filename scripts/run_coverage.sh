@@ -32,8 +32,9 @@ build_scu() {
     verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM \
       --coverage-line -j 2 \
       --top-module tb_scu --Mdir "$build/obj_scu" -o tb_scu \
-      rtl/sop_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_clock_gate.sv rtl/sop_scu_pe.sv \
-      rtl/sop_scu_llrmem.sv rtl/sop_scu_psum.sv rtl/sop_scu.sv dv/unit/scu/tb_scu.sv
+      rtl/sop_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_clock_gate.sv rtl/sop_scu_pe_adder.sv \
+      rtl/sop_scu_pe_output.sv rtl/sop_scu_pe.sv rtl/sop_scu_llrmem.sv rtl/sop_scu_psum.sv \
+      rtl/sop_scu.sv dv/unit/scu/tb_scu.sv
 }
 
 build_top &

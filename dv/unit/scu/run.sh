@@ -13,6 +13,8 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 \
   "$root/rtl/sop_pkg.sv" \
   "$root/rtl/sop_ram_1r1w.sv" \
   "$root/rtl/sop_clock_gate.sv" \
+  "$root/rtl/sop_scu_pe_adder.sv" \
+  "$root/rtl/sop_scu_pe_output.sv" \
   "$root/rtl/sop_scu_pe.sv" \
   "$root/rtl/sop_scu_llrmem.sv" \
   "$root/rtl/sop_scu_psum.sv" \
