@@ -3,7 +3,13 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second reading of the plan
-added the cases at the end of the table. Each row gives the failing case, its
+added the cases S1 onward. The later move of LLR levels 1 to 3 and partial-sum
+levels 4 and 5 into macros was reviewed in the same way, from the
+requirements and the design manual alone, and gave the cases C1 to C3. That
+review worked through a bank read of a word written in the cycle before at
+every N, a level read after a survivor copy, N = 32 directly after N = 512,
+reset during a decode and the bubble count at E = 257, and found no fault in
+them. Each row gives the failing case, its
 severity, the fix and the test or run that covers it. The test names are
 ``make test`` entries of ``dv/tests.list``, where a top-level test ``x`` is
 the entry ``top_x``.
@@ -125,3 +131,25 @@ the entry ``top_x``.
      - A rejected descriptor with E = 0 has no packet and consumes no beat.
        Its result is returned in order.
      - top ``errors``
+   * - C1
+     - With the macro levels the bound B(N, K) of the interface grew to 2,524
+       cycles at N = 512 and K = 140, above the 2,400-cycle latency target,
+       because its 5K term allowed ``surv_valid`` as late as t+3.
+     - minor
+     - ``surv_valid`` comes at t+1 exactly, and B(N, K) uses 3K (2,244 at
+       N = 512 and K = 140).
+     - the per-candidate bound check of every top-level test, and top
+       ``latency``
+   * - C2
+     - One row select per slot cannot serve a partial-sum read, which needs a
+       different row for every level (N = 64, slot 1 forked from slot 0 in
+       leaves 16 to 23, root g operation).
+     - minor
+     - The selects are decoded once per slot and level, as the design does.
+     - ``unit_scu`` at every N against the Python SC reference
+   * - C3
+     - The bank-write rule for levels 2 to 4 also named level 1, whose output
+       is the leaf LLR and is not stored.
+     - minor
+     - An operation at level 1 writes no bank.
+     - ``unit_scu`` at every N against the Python SC reference
