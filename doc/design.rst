@@ -281,10 +281,19 @@ List Decoding of Polar Codes", section III and Figure 3): two bitonic sorters
 without their first stage, one ascending and one descending, and a final
 compare-select stage, 48 cells in six stages at L = 8. Sibling pairs that the
 dropped stage would have sorted descending enter charged child first. The key
-is (dead, metric, candidate index), and the parent slot and bit ride along.
-The charged metric is computed in the leaf cycle, and one register after
-stage 2 gives ``surv_valid`` one cycle after the leaf. Network output s becomes slot s, and its new order
-value is the rank of its candidate index among the eight survivors.
+is (dead, metric, candidate index), where the candidate index is the parent's
+order value with a low bit of 1 for the charged child. The charged metric is
+computed in the leaf cycle, and one register after the third stage gives
+``surv_valid`` one cycle after the leaf. Network output s becomes slot s, and
+its new order value is the rank of its candidate index among the eight
+survivors.
+
+No payload passes the network. Each element carries the number of its input
+pair, which is the parent slot. The number is a constant at the input, so
+logic is spent only on the bits that the stages have mixed: bit 0 from the
+first stage on, bit 1 from the third, and bit 2 is the select of the final
+stage. The bit of a survivor is the parent's hard decision, registered in the
+leaf cycle, inverted for the charged child.
 
 CRC and winner
 --------------

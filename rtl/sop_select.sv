@@ -27,43 +27,39 @@ module sop_select
 
   localparam int CHILDREN = 2 * L;
   localparam int INDEX_W = SLOT_W + 1;
-  localparam int PAYLOAD_W = SLOT_W + 1;
   localparam int MAGNITUDE_W = LLR_W;
 
   // the only pipeline register sits after sort stage 2, so survivors come one
   // cycle after the leaf
   localparam logic [31:0] NET_PIPE_AFTER = 32'h0000_0004;
 
-  typedef struct packed {
-    logic [SLOT_W-1:0] parent;
-    logic              bit_value;
-  } payload_t;
+  logic        [       L-1:0]               live_r;
+  logic        [       L-1:0]               live_nxt;
+  metric_vec_t                              metric_r;
+  metric_vec_t                              metric_nxt;
+  slot_vec_t                                order_r;
+  slot_vec_t                                order_nxt;
 
-  logic        [       L-1:0]                live_r;
-  logic        [       L-1:0]                live_nxt;
-  metric_vec_t                               metric_r;
-  metric_vec_t                               metric_nxt;
-  slot_vec_t                                 order_r;
-  slot_vec_t                                 order_nxt;
+  logic                                     frozen_leaf;
+  logic                                     payload_leaf;
+  logic                                     net_start;
+  metric_vec_t                              charged;
+  logic        [       L-1:0]               hard;
 
-  logic                                      frozen_leaf;
-  logic                                      payload_leaf;
-  logic                                      net_start;
-  metric_vec_t                               charged;
-  logic        [       L-1:0]                hard;
+  // hard decisions, held for the survivor bits in the next cycle
+  logic        [       L-1:0]               hard_r;
 
-  logic        [CHILDREN-1:0]                child_dead;
-  logic        [CHILDREN-1:0][ METRIC_W-1:0] child_metric;
-  logic        [CHILDREN-1:0][  INDEX_W-1:0] child_index;
-  logic        [CHILDREN-1:0][PAYLOAD_W-1:0] child_payload;
+  logic        [CHILDREN-1:0]               child_dead;
+  logic        [CHILDREN-1:0][METRIC_W-1:0] child_metric;
+  logic        [CHILDREN-1:0][ INDEX_W-1:0] child_index;
 
-  logic                                      net_valid;
-  logic        [       L-1:0]                surv_dead;
-  logic        [       L-1:0][ METRIC_W-1:0] surv_metric;
-  logic        [       L-1:0][  INDEX_W-1:0] surv_index;
-  logic        [       L-1:0][PAYLOAD_W-1:0] surv_payload;
-  logic        [       L-1:0][        L-1:0] surv_below;
-  slot_vec_t                                 surv_rank;
+  logic                                     net_valid;
+  logic        [       L-1:0]               surv_dead;
+  logic        [       L-1:0][METRIC_W-1:0] surv_metric;
+  logic        [       L-1:0][ INDEX_W-1:0] surv_index;
+  slot_vec_t                                surv_pair;
+  logic        [       L-1:0][       L-1:0] surv_below;
+  slot_vec_t                                surv_rank;
 
   assign frozen_leaf  = i_leaf_valid && (i_leaf_type.kind == LEAF_FROZEN);
   assign payload_leaf = i_leaf_valid && (i_leaf_type.kind == LEAF_PAYLOAD);
@@ -81,6 +77,10 @@ module sop_select
     assign charged[l] = sum[METRIC_W] ? METRIC_MAX : sum[METRIC_W-1:0];
   end
 
+  always_ff @(posedge i_clk) begin
+    hard_r <= hard;
+  end
+
   // children, uncharged first in each sibling pair
   for (genvar l = 0; l < L; l++) begin : g_child
     assign child_dead[2*l] = !live_r[l];
@@ -89,37 +89,32 @@ module sop_select
     assign child_metric[2*l+1] = charged[l];
     assign child_index[2*l] = {order_r[l], 1'b0};
     assign child_index[2*l+1] = {order_r[l], 1'b1};
-    assign child_payload[2*l] = payload_t'{parent: SLOT_W'(l), bit_value: hard[l]};
-    assign child_payload[2*l+1] = payload_t'{parent: SLOT_W'(l), bit_value: !hard[l]};
   end
 
   sop_select_net #(
       .L         (L),
       .METRIC_W  (METRIC_W),
-      .PAYLOAD_W (PAYLOAD_W),
       .PIPE_AFTER(NET_PIPE_AFTER)
   ) u_net (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (net_start),
-      .i_dead   (child_dead),
-      .i_metric (child_metric),
-      .i_index  (child_index),
-      .i_payload(child_payload),
-      .o_valid  (net_valid),
-      .o_dead   (surv_dead),
-      .o_metric (surv_metric),
-      .o_index  (surv_index),
-      .o_payload(surv_payload)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (net_start),
+      .i_dead  (child_dead),
+      .i_metric(child_metric),
+      .i_index (child_index),
+      .o_valid (net_valid),
+      .o_dead  (surv_dead),
+      .o_metric(surv_metric),
+      .o_index (surv_index),
+      .o_pair  (surv_pair)
   );
 
   // survivor placement: network output s goes to slot s
+  // The parent is the input pair of the survivor, and the low index bit marks
+  // the charged child, whose bit is the inverse of the hard decision.
   for (genvar s = 0; s < L; s++) begin : g_surv
-    payload_t payload;
-
-    assign payload = surv_payload[s];
-    assign o_surv_parent[s] = payload.parent;
-    assign o_surv_bit[s] = payload.bit_value;
+    assign o_surv_parent[s] = surv_pair[s];
+    assign o_surv_bit[s] = hard_r[surv_pair[s]] ^ surv_index[s][0];
   end
 
   assign o_surv_valid = net_valid;

@@ -1,25 +1,24 @@
 module sop_select_net #(
     parameter int L = 8,
     parameter int METRIC_W = 12,
-    parameter int PAYLOAD_W = 4,
     // bit s set: register after stage s (the last stage is the compare-select)
     parameter logic [31:0] PIPE_AFTER = '0,
-    localparam int INDEX_W = $clog2(2 * L)
+    localparam int INDEX_W = $clog2(2 * L),
+    localparam int PAIR_W = $clog2(L)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                          i_valid,
-    input logic [2*L-1:0]                i_dead,
-    input logic [2*L-1:0][ METRIC_W-1:0] i_metric,
-    input logic [2*L-1:0][  INDEX_W-1:0] i_index,
-    input logic [2*L-1:0][PAYLOAD_W-1:0] i_payload,
+    input logic                         i_valid,
+    input logic [2*L-1:0]               i_dead,
+    input logic [2*L-1:0][METRIC_W-1:0] i_metric,
+    input logic [2*L-1:0][ INDEX_W-1:0] i_index,
 
-    output logic                        o_valid,
-    output logic [L-1:0]                o_dead,
-    output logic [L-1:0][ METRIC_W-1:0] o_metric,
-    output logic [L-1:0][  INDEX_W-1:0] o_index,
-    output logic [L-1:0][PAYLOAD_W-1:0] o_payload
+    output logic                       o_valid,
+    output logic [L-1:0]               o_dead,
+    output logic [L-1:0][METRIC_W-1:0] o_metric,
+    output logic [L-1:0][ INDEX_W-1:0] o_index,
+    output logic [L-1:0][  PAIR_W-1:0] o_pair
 );
 
   localparam int LOG_L = $clog2(L);
@@ -33,8 +32,8 @@ module sop_select_net #(
   } key_t;
 
   typedef struct packed {
-    key_t                 key;
-    logic [PAYLOAD_W-1:0] payload;
+    key_t              key;
+    logic [PAIR_W-1:0] pair;
   } element_t;
 
   localparam int KEY_W = 1 + METRIC_W + INDEX_W;
@@ -91,6 +90,8 @@ module sop_select_net #(
   // entry wiring
   // The missing first stage would have put every other pair in descending
   // order, so those pairs enter with the larger (charged) child first.
+  // Every element carries its input pair as a constant, which synthesis
+  // reduces to the bits that the stages have mixed so far.
   for (genvar p = 0; p < L; p++) begin : g_entry
     localparam bit UPPER_HALF = (p >= L / 2);
     localparam int PAIR_IN_HALF = p % (L / 2);
@@ -98,12 +99,8 @@ module sop_select_net #(
     localparam int FIRST = PAIR_DESCENDING ? 2 * p + 1 : 2 * p;
     localparam int SECOND = PAIR_DESCENDING ? 2 * p : 2 * p + 1;
 
-    assign stage_data[0][2*p] = {
-      {i_dead[FIRST], i_metric[FIRST], i_index[FIRST]}, i_payload[FIRST]
-    };
-    assign stage_data[0][2*p+1] = {
-      {i_dead[SECOND], i_metric[SECOND], i_index[SECOND]}, i_payload[SECOND]
-    };
+    assign stage_data[0][2*p] = {{i_dead[FIRST], i_metric[FIRST], i_index[FIRST]}, PAIR_W'(p)};
+    assign stage_data[0][2*p+1] = {{i_dead[SECOND], i_metric[SECOND], i_index[SECOND]}, PAIR_W'(p)};
   end
 
   assign stage_valid[0] = i_valid;
@@ -190,10 +187,10 @@ module sop_select_net #(
   end
 
   for (genvar i = 0; i < L; i++) begin : g_out
-    assign o_dead[i] = kept_out[i].key.dead;
+    assign o_dead[i]   = kept_out[i].key.dead;
     assign o_metric[i] = kept_out[i].key.metric;
-    assign o_index[i] = kept_out[i].key.index;
-    assign o_payload[i] = kept_out[i].payload;
+    assign o_index[i]  = kept_out[i].key.index;
+    assign o_pair[i]   = kept_out[i].pair;
   end
 
   assign o_valid = stage_valid[NUM_STAGES];
@@ -208,7 +205,7 @@ module sop_select_net #(
   logic kept_from_inputs;
 
   for (genvar c = 0; c < 2 * L; c++) begin : g_check_in
-    assign check_in[c] = {{i_dead[c], i_metric[c], i_index[c]}, i_payload[c]};
+    assign check_in[c] = {{i_dead[c], i_metric[c], i_index[c]}, PAIR_W'(c / 2)};
   end
 
   if (LATENCY == 0) begin : g_check_now

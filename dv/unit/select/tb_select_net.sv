@@ -8,9 +8,8 @@ module tb_select_net;
   localparam int METRIC_W = 12;
   localparam int INDEX_W = $clog2(2 * L);
   localparam int SLOT_W = $clog2(L);
-  localparam int PAYLOAD_W = SLOT_W + 1;
   localparam int KEY_W = 1 + METRIC_W + INDEX_W;
-  localparam int ELEMENT_W = KEY_W + PAYLOAD_W;
+  localparam int ELEMENT_W = KEY_W + SLOT_W;
   localparam logic [METRIC_W-1:0] METRIC_MAX = '1;
 
   typedef logic [ELEMENT_W-1:0] element_t;
@@ -23,13 +22,12 @@ module tb_select_net;
   logic [2*L-1:0] in_dead;
   logic [2*L-1:0][METRIC_W-1:0] in_metric;
   logic [2*L-1:0][INDEX_W-1:0] in_index;
-  logic [2*L-1:0][PAYLOAD_W-1:0] in_payload;
 
   logic out_valid;
   logic [L-1:0] out_dead;
   logic [L-1:0][METRIC_W-1:0] out_metric;
   logic [L-1:0][INDEX_W-1:0] out_index;
-  logic [L-1:0][PAYLOAD_W-1:0] out_payload;
+  logic [L-1:0][SLOT_W-1:0] out_pair;
 
   vector_t expected_queue[$];
   bit distinct_queue[$];
@@ -40,21 +38,19 @@ module tb_select_net;
   sop_select_net #(
       .L         (L),
       .METRIC_W  (METRIC_W),
-      .PAYLOAD_W (PAYLOAD_W),
       .PIPE_AFTER(PIPE_AFTER)
   ) dut (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_valid  (in_valid),
-      .i_dead   (in_dead),
-      .i_metric (in_metric),
-      .i_index  (in_index),
-      .i_payload(in_payload),
-      .o_valid  (out_valid),
-      .o_dead   (out_dead),
-      .o_metric (out_metric),
-      .o_index  (out_index),
-      .o_payload(out_payload)
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_valid (in_valid),
+      .i_dead  (in_dead),
+      .i_metric(in_metric),
+      .i_index (in_index),
+      .o_valid (out_valid),
+      .o_dead  (out_dead),
+      .o_metric(out_metric),
+      .o_index (out_index),
+      .o_pair  (out_pair)
   );
 
   initial begin
@@ -63,7 +59,7 @@ module tb_select_net;
   end
 
   function automatic logic [KEY_W-1:0] key_of(element_t element);
-    return KEY_W'(element >> PAYLOAD_W);
+    return KEY_W'(element >> SLOT_W);
   endfunction
 
   function automatic void sort_by_key(ref element_t elements[$]);
@@ -80,7 +76,8 @@ module tb_select_net;
   endfunction
 
   // children as the decoder builds them: distinct indices from a permutation
-  // of order values, charged child not below its sibling
+  // of order values, charged child not below its sibling, each element ending
+  // in its input pair
   function automatic vector_t decoder_children();
     vector_t children;
     int order[L];
@@ -94,7 +91,6 @@ module tb_select_net;
       logic [METRIC_W-1:0] metric;
       logic [METRIC_W:0] sum;
       logic [METRIC_W-1:0] charged;
-      logic hard;
       case (live_style)
         0: dead = 1'b0;
         1: dead = 1'b1;
@@ -106,9 +102,8 @@ module tb_select_net;
       charge = ($urandom_range(0, 3) == 0) ? 7'(0) : 7'($urandom_range(0, 127));
       sum = {1'b0, metric} + (METRIC_W + 1)'(charge);
       charged = sum[METRIC_W] ? METRIC_MAX : sum[METRIC_W-1:0];
-      hard = 1'($urandom);
-      children[2*s] = {dead, metric, INDEX_W'(2 * order[s]), SLOT_W'(s), hard};
-      children[2*s+1] = {dead, charged, INDEX_W'(2 * order[s] + 1), SLOT_W'(s), !hard};
+      children[2*s] = {dead, metric, INDEX_W'(2 * order[s]), SLOT_W'(s)};
+      children[2*s+1] = {dead, charged, INDEX_W'(2 * order[s] + 1), SLOT_W'(s)};
     end
     return children;
   endfunction
@@ -122,7 +117,7 @@ module tb_select_net;
         1'($urandom_range(0, 3) == 0),
         random_metric(metric_style),
         INDEX_W'($urandom_range(0, 2)),
-        PAYLOAD_W'($urandom)
+        SLOT_W'(c / 2)
       };
     end
     for (int p = 0; p < L; p++) begin
@@ -140,14 +135,14 @@ module tb_select_net;
     vector_t children;
     int metrics[8] = '{1, 5, 2, 6, 3, 4, 9, 9};
     for (int c = 0; c < 2 * L; c++) begin
-      children[c] = {1'b0, METRIC_W'(c < 8 ? metrics[c] : 100 + c), INDEX_W'(c), PAYLOAD_W'(c)};
+      children[c] = {1'b0, METRIC_W'(c < 8 ? metrics[c] : 100 + c), INDEX_W'(c), SLOT_W'(c / 2)};
     end
     return children;
   endfunction
 
   task automatic drive(vector_t children, bit distinct);
     for (int c = 0; c < 2 * L; c++) begin
-      {in_dead[c], in_metric[c], in_index[c], in_payload[c]} = children[c];
+      {in_dead[c], in_metric[c], in_index[c]} = KEY_W'(children[c] >> SLOT_W);
     end
     in_valid = 1'b1;
     expected_queue.push_back(children);
@@ -167,7 +162,7 @@ module tb_select_net;
     for (int c = 0; c < 2 * L; c++) reference.push_back(children[c]);
     sort_by_key(reference);
     for (int k = 0; k < L; k++) begin
-      kept.push_back({out_dead[k], out_metric[k], out_index[k], out_payload[k]});
+      kept.push_back({out_dead[k], out_metric[k], out_index[k], out_pair[k]});
     end
     sort_by_key(kept);
     for (int k = 0; k < L; k++) begin
@@ -197,7 +192,6 @@ module tb_select_net;
     in_dead = '0;
     in_metric = '0;
     in_index = '0;
-    in_payload = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
