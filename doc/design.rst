@@ -210,14 +210,25 @@ a chunk splits into two, four or eight lane-masked pieces written one per
 cycle. Lanes at index E or above are masked. A read of the word being written
 in the same cycle is skipped and the written word is forwarded instead.
 
-``sop_pattern`` walks ``RELIABILITY`` eight entries per cycle from the most
-reliable end, counts the eligible u indices and records the rank at which the
-count reaches K + 24. Eligibility is computed from the index with the inverse
-sub-block pattern. In the same setup the 164-entry CRC interleaver table is
-filtered eight entries per cycle and packed into the pi(k) table. Setup takes
-at most 68 cycles (unit test). During a decode a three-stage pipeline and a
-four-entry FIFO produce one leaf type per cycle. Each pi(k) word is read one
-cycle before the leaf that needs it.
+``sop_pattern`` walks ``RELIABILITY`` four entries per cycle, counts the
+eligible u indices and records the rank of the (K + 24)th most reliable one.
+Shortening keeps exactly E indices and repetition keeps N, so for shortening,
+and for repetition with 2(K + 24) > N + 1, the walk starts at the least
+reliable end and counts to E - (K + 24) + 1 or N - (K + 24) + 1. Otherwise it
+starts from the most reliable end at the first step that holds an index below
+N. The longest
+walk takes 85 steps (N = 256, K = 104, repetition).
+
+An index is eligible when it is below N, not below the extra puncturing bound,
+and its interleaver position lies on the kept side of the rate-matching
+bound. The position is formed with the inverse sub-block pattern on the index
+scaled to 512, so one 9-bit comparison against the scaled bound decides it.
+
+In the same setup the 164-entry CRC interleaver table is filtered two entries
+per cycle in 82 cycles, and the kept entries are packed into the pi(k) table.
+Setup takes at most 89 cycles (unit test). During a decode a three-stage
+pipeline and a four-entry FIFO produce one leaf type per cycle. Each pi(k) word
+is read one cycle before the leaf that needs it.
 
 Tree walk
 ---------

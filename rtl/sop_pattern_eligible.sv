@@ -5,36 +5,32 @@ module sop_pattern_eligible
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                i_valid,
-    input logic [  LEAF_W-1:0] i_u,
-    input logic [ N_LOG_W-1:0] i_n_log,
-    input logic [  BLOCKS-1:0] i_block_full,
-    input logic [ BLOCK_W-1:0] i_edge_block,
-    input logic [OFFSET_W-1:0] i_edge_offset,
-    input logic                i_edge_keep_high,
-    input logic [ BOUND_W-1:0] i_u_min,
+    input logic               i_valid,
+    input logic [ LEAF_W-1:0] i_u,
+    input logic [N_LOG_W-1:0] i_n_log,
+    input logic [ LEAF_W-1:0] i_bound,
+    input logic               i_keep_high,
+    input logic [BOUND_W-1:0] i_u_min,
 
     output logic o_eligible
 );
 
-  logic [ SHIFT_W-1:0] shift;
-  logic [ BLOCK_W-1:0] block;
-  logic [OFFSET_W-1:0] offset;
-  logic [ BOUND_W-1:0] code_len;
-  logic                edge_pass;
-  logic                eligible_nxt;
-  logic                eligible_r;
+  logic [SHIFT_W-1:0] align;
+  logic [ LEAF_W-1:0] u_aligned;
+  logic [ LEAF_W-1:0] position;
+  logic               below_bound;
+  logic               in_code;
+  logic               eligible_nxt;
+  logic               eligible_r;
 
-  // u block and offset within the block
-  assign shift = SHIFT_W'(i_n_log - N_LOG_W'(N_LOG_MIN));
-  assign block = BLOCK_W'(i_u >> shift);
-  assign offset = OFFSET_W'(i_u) & ~(OFFSET_W'('1) << shift);
+  // interleaver position of u, scaled to the 512-bit code
+  assign align = SHIFT_W'(N_LOG_W'(N_LOG_MAX) - i_n_log);
+  assign u_aligned = i_u << align;
+  assign position = {SUBBLOCK_INV[u_aligned[LEAF_W-1-:BLOCK_W]], u_aligned[OFFSET_W-1:0]};
 
-  // the bound on the interleaver position cuts through one block only
-  assign edge_pass = i_edge_keep_high ? offset >= i_edge_offset : offset < i_edge_offset;
-  assign code_len = BOUND_W'(1) << i_n_log;
-  assign eligible_nxt = ({1'b0, i_u} < code_len) && ({1'b0, i_u} >= i_u_min) &&
-      (i_block_full[block] || (block == i_edge_block && edge_pass));
+  assign below_bound = position < i_bound;
+  assign in_code = (i_u >> i_n_log) == '0;
+  assign eligible_nxt = in_code && ({1'b0, i_u} >= i_u_min) && (below_bound != i_keep_high);
 
   always_ff @(posedge i_clk) begin
     eligible_r <= eligible_nxt;
@@ -46,9 +42,9 @@ module sop_pattern_eligible
   a_n_log_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> i_n_log >= N_LOG_W'(N_LOG_MIN) && i_n_log <= N_LOG_W'(N_LOG_MAX));
-  a_edge_offset_range :
+  a_bound_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> (i_edge_offset & (OFFSET_W'('1) << shift)) == '0);
+      i_valid |-> (i_bound & ~(LEAF_W'('1) << align)) == '0);
 `endif
 
 endmodule

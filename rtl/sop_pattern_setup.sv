@@ -20,88 +20,84 @@ module sop_pattern_setup
 );
 
   localparam int ARITH_W = 14;
-  localparam int COUNT_W = 4;
   localparam int TABLE_IDX_W = 8;
-  localparam int WINDOW = 2 * GROUP;
 
   typedef logic [GROUP-1:0][PI_W-1:0] pi_group_t;
 
   // command and job
-  setup_state_e                              state_r;
-  setup_state_e                              state_nxt;
-  logic                                      ready_r;
-  logic                                      done_r;
-  logic                                      done_nxt;
-  logic                                      accept;
-  logic                                      job_clk;
-  logic         [    BUF_W-1:0]              buf_r;
-  logic         [  N_LOG_W-1:0]              n_log_r;
-  rm_mode_e                                  mode_r;
-  logic         [  BOUND_W-1:0]              e_r;
-  logic         [      K_W-1:0]              k_r;
+  setup_state_e                                      state_r;
+  setup_state_e                                      state_nxt;
+  logic                                              ready_r;
+  logic                                              done_r;
+  logic                                              done_nxt;
+  logic                                              accept;
+  logic                                              job_clk;
+  logic         [       BUF_W-1:0]                   buf_r;
+  logic         [     N_LOG_W-1:0]                   n_log_r;
+  rm_mode_e                                          mode_r;
+  logic         [     BOUND_W-1:0]                   e_r;
+  logic         [         K_W-1:0]                   k_r;
 
   // eligibility bounds
-  logic         [  BOUND_W-1:0]              code_len;
-  logic         [  ARITH_W-1:0]              three_n;
-  logic         [  ARITH_W-1:0]              nine_n;
-  logic         [  BOUND_W-1:0]              extra_high;
-  logic         [  BOUND_W-1:0]              extra_low;
-  logic                                      bound_clk;
-  logic         [  BOUND_W-1:0]              bound;
-  logic         [  SHIFT_W-1:0]              shift;
-  logic         [  BLOCK_W-1:0]              edge_nblock;
-  logic         [   BLOCKS-1:0]              block_full_nxt;
-  logic         [   BLOCKS-1:0]              block_full_r;
-  logic         [  BLOCK_W-1:0]              edge_block_r;
-  logic         [ OFFSET_W-1:0]              edge_offset_r;
-  logic                                      edge_keep_high_r;
-  logic         [  BOUND_W-1:0]              u_min_r;
-  logic         [  BOUND_W-1:0]              u_min_nxt;
+  logic         [     BOUND_W-1:0]                   code_len;
+  logic         [     ARITH_W-1:0]                   three_n;
+  logic         [     ARITH_W-1:0]                   nine_n;
+  logic         [     BOUND_W-1:0]                   extra_high;
+  logic         [     BOUND_W-1:0]                   extra_low;
+  logic                                              bound_clk;
+  logic         [     BOUND_W-1:0]                   bound;
+  logic         [      LEAF_W-1:0]                   bound_nxt;
+  logic         [      LEAF_W-1:0]                   bound_r;
+  logic                                              keep_high_r;
+  logic         [     BOUND_W-1:0]                   u_min_r;
+  logic         [     BOUND_W-1:0]                   u_min_nxt;
 
   // reliability walk
-  logic                                      walk_issue_r;
-  logic                                      walk_issue_nxt;
-  logic         [   WALK_W-1:0]              walk_idx_r;
-  logic         [   WALK_W-1:0]              walk_idx_nxt;
-  logic         [    GROUP-1:0][ LEAF_W-1:0] walk_u;
-  logic         [    GROUP-1:0]              walk_eligible;
-  logic                                      walk_valid_r;
-  logic         [   WALK_W-1:0]              walk_group_r;
-  logic         [    GROUP-1:0][COUNT_W-1:0] walk_prefix;
-  logic         [    GROUP-1:0]              walk_hit;
-  logic         [   RANK_W-1:0]              hit_rank;
-  logic         [     KC_W-1:0]              remaining_r;
-  logic         [     KC_W-1:0]              remaining_nxt;
-  logic                                      found_r;
-  logic                                      found_nxt;
-  logic         [   RANK_W-1:0]              rank_min_r;
-  logic         [   RANK_W-1:0]              rank_min_nxt;
-  logic                                      walk_done;
+  logic                                              walk_bottom_r;
+  logic                                              walk_bottom_nxt;
+  logic         [    REMAIN_W-1:0]                   remaining_init;
+  logic                                              walk_issue_r;
+  logic                                              walk_issue_nxt;
+  logic         [      WALK_W-1:0]                   walk_addr_r;
+  logic         [      WALK_W-1:0]                   walk_addr_nxt;
+  logic         [  WALK_LANES-1:0][      LEAF_W-1:0] walk_u;
+  logic         [  WALK_LANES-1:0]                   walk_eligible;
+  logic         [  WALK_LANES-1:0]                   walk_counted;
+  logic                                              walk_valid_r;
+  logic         [      WALK_W-1:0]                   walk_group_r;
+  logic         [  WALK_LANES-1:0][WALK_COUNT_W-1:0] walk_prefix;
+  logic         [  WALK_LANES-1:0]                   walk_hit;
+  logic         [ WALK_LANE_W-1:0]                   hit_lane;
+  logic         [      RANK_W-1:0]                   hit_position;
+  logic         [    REMAIN_W-1:0]                   remaining_r;
+  logic         [    REMAIN_W-1:0]                   remaining_nxt;
+  logic                                              found_r;
+  logic                                              found_nxt;
+  logic         [      RANK_W-1:0]                   rank_min_r;
+  logic         [      RANK_W-1:0]                   rank_min_nxt;
+  logic                                              walk_done;
 
   // pi filter
-  logic         [     PI_W-1:0]              pi_base_r;
-  logic                                      filter_issue_r;
-  logic                                      filter_issue_nxt;
-  logic         [PI_WORD_W-1:0]              filter_idx_r;
-  logic         [PI_WORD_W-1:0]              filter_idx_nxt;
-  logic         [    GROUP-1:0]              entry_keep;
-  logic         [    GROUP-1:0][   PI_W-1:0] entry_value;
-  logic         [    GROUP-1:0][GROUP_W-1:0] entry_slot;
-  logic         [  COUNT_W-1:0]              keep_count;
-  pi_group_t                                 packed_group;
-  logic         [   WINDOW-1:0][   PI_W-1:0] window;
-  logic         [  COUNT_W-1:0]              fill_total;
-  logic                                      partial_clk;
-  pi_group_t                                 partial_r;
-  pi_group_t                                 partial_nxt;
-  logic         [  COUNT_W-1:0]              fill_r;
-  logic         [  COUNT_W-1:0]              fill_nxt;
-  logic         [PI_WORD_W-1:0]              word_idx_r;
-  logic         [PI_WORD_W-1:0]              word_idx_nxt;
-  logic                                      flush;
-  logic                                      filter_done;
-  logic                                      wr_en;
-  pi_group_t                                 wr_group;
+  logic         [        PI_W-1:0]                   pi_base_r;
+  logic                                              filter_issue_r;
+  logic                                              filter_issue_nxt;
+  logic         [    FILTER_W-1:0]                   filter_idx_r;
+  logic         [    FILTER_W-1:0]                   filter_idx_nxt;
+  logic         [FILTER_LANES-1:0]                   entry_keep;
+  logic         [FILTER_LANES-1:0][        PI_W-1:0] entry_value;
+  logic         [FILTER_LANES-1:0][     GROUP_W-1:0] entry_slot;
+  logic         [       GROUP_W:0]                   fill_total;
+  logic                                              partial_clk;
+  pi_group_t                                         partial_r;
+  pi_group_t                                         partial_nxt;
+  logic         [     GROUP_W-1:0]                   fill_r;
+  logic         [     GROUP_W-1:0]                   fill_nxt;
+  logic         [   PI_WORD_W-1:0]                   word_idx_r;
+  logic         [   PI_WORD_W-1:0]                   word_idx_nxt;
+  logic                                              flush;
+  logic                                              filter_done;
+  logic                                              wr_en;
+  pi_group_t                                         wr_group;
 
   // command state
   assign accept = i_cmd_valid && ready_r;
@@ -169,20 +165,11 @@ module sop_pattern_setup
     end
   end
 
-  // blocks wholly above n - e (puncturing) or below e (shortening)
+  // interleaver positions at or above n - e (puncturing) or below e
+  // (shortening) are kept, and repetition keeps everything above zero
   assign bound = (mode_r == RM_PUNCTURING) ? code_len - e_r : e_r;
-  assign shift = SHIFT_W'(n_log_r - N_LOG_W'(N_LOG_MIN));
-  assign edge_nblock = BLOCK_W'(bound >> shift);
-
-  always_comb begin
-    for (int b = 0; b < BLOCKS; b++) begin
-      case (mode_r)
-        RM_PUNCTURING: block_full_nxt[b] = SUBBLOCK_INV[b] > edge_nblock;
-        RM_SHORTENING: block_full_nxt[b] = SUBBLOCK_INV[b] < edge_nblock;
-        default: block_full_nxt[b] = 1'b1;
-      endcase
-    end
-  end
+  assign bound_nxt = (mode_r == RM_REPETITION) ? '0 :
+      LEAF_W'(bound << (N_LOG_W'(N_LOG_MAX) - n_log_r));
 
   sop_clock_gate u_bound_gate (
       .i_clk    (i_clk),
@@ -192,59 +179,77 @@ module sop_pattern_setup
   );
 
   always_ff @(posedge bound_clk) begin
-    block_full_r     <= block_full_nxt;
-    edge_block_r     <= sop_tables_pkg::SUBBLOCK_PERM[edge_nblock];
-    edge_offset_r    <= OFFSET_W'(bound) & ~(OFFSET_W'('1) << shift);
-    edge_keep_high_r <= mode_r == RM_PUNCTURING;
-    u_min_r          <= u_min_nxt;
-    pi_base_r        <= PI_W'(KC_MAX - CRC_LEN) - PI_W'(k_r);
+    bound_r       <= bound_nxt;
+    keep_high_r   <= mode_r != RM_SHORTENING;
+    walk_bottom_r <= walk_bottom_nxt;
+    u_min_r       <= u_min_nxt;
+    pi_base_r     <= PI_W'(KC_MAX - CRC_LEN) - PI_W'(k_r);
   end
 
-  // walk issue, most reliable group first
+  // walk direction and target
+  // Shortening keeps e indices and repetition keeps n, so the threshold is
+  // also the (total - kc + 1)th eligible entry from the least reliable end.
+  // That end is nearer for shortening and for repetition with kc above n / 2,
+  // which keeps every walk within 85 steps.
+  always_comb begin
+    logic [REMAIN_W-1:0] kc;
+    logic [REMAIN_W-1:0] total;
+    kc = REMAIN_W'(k_r) + REMAIN_W'(CRC_LEN);
+    total = (mode_r == RM_SHORTENING) ? REMAIN_W'(e_r) : REMAIN_W'(code_len);
+    walk_bottom_nxt = (mode_r == RM_SHORTENING) ||
+        (mode_r == RM_REPETITION && (BOUND_W'(kc) << 1) > code_len + BOUND_W'(1));
+    remaining_init = walk_bottom_nxt ? total - kc + REMAIN_W'(1) : kc;
+  end
+
+  // walk issue, one step of the table address a cycle
   always_comb begin
     walk_issue_nxt = walk_issue_r;
-    walk_idx_nxt   = walk_idx_r;
+    walk_addr_nxt  = walk_addr_r;
     if (state_r == SETUP_PREP) begin
       walk_issue_nxt = 1'b1;
-      walk_idx_nxt   = '0;
+      walk_addr_nxt  = walk_bottom_nxt ? '0 : ~WALK_START[n_log_r];
     end else if (walk_issue_r) begin
-      walk_idx_nxt = walk_idx_r + WALK_W'(1);
-      if (walk_idx_r == WALK_W'(WALK_STEPS - 1) || found_nxt) begin
+      walk_addr_nxt = walk_bottom_r ? walk_addr_r + WALK_W'(1) : walk_addr_r - WALK_W'(1);
+      if (walk_addr_r == {WALK_W{walk_bottom_r}} || found_nxt) begin
         walk_issue_nxt = 1'b0;
       end
     end
   end
 
-  for (genvar i = 0; i < GROUP; i++) begin : g_walk
-    assign walk_u[i] = sop_tables_pkg::RELIABILITY[{~walk_idx_r, ~GROUP_W'(i)}];
+  // lane j holds table entry j of the step, which is entry j in walk order
+  // from the least reliable end and entry WALK_LANES - 1 - j from the other
+  for (genvar j = 0; j < WALK_LANES; j++) begin : g_walk
+    assign walk_u[j] = sop_tables_pkg::RELIABILITY[{walk_addr_r, WALK_LANE_W'(j)}];
 
     sop_pattern_eligible u_eligible (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_valid         (walk_issue_r),
-        .i_u             (walk_u[i]),
-        .i_n_log         (n_log_r),
-        .i_block_full    (block_full_r),
-        .i_edge_block    (edge_block_r),
-        .i_edge_offset   (edge_offset_r),
-        .i_edge_keep_high(edge_keep_high_r),
-        .i_u_min         (u_min_r),
-        .o_eligible      (walk_eligible[i])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_valid    (walk_issue_r),
+        .i_u        (walk_u[j]),
+        .i_n_log    (n_log_r),
+        .i_bound    (bound_r),
+        .i_keep_high(keep_high_r),
+        .i_u_min    (u_min_r),
+        .o_eligible (walk_eligible[j])
     );
+
+    assign walk_counted[j] = walk_bottom_r ? walk_eligible[j] : walk_eligible[WALK_LANES-1-j];
   end
 
-  // count eligible entries up to kc
+  // count eligible entries in walk order up to the target
   always_comb begin
-    logic [COUNT_W-1:0] running;
+    logic [WALK_COUNT_W-1:0] running;
     running  = '0;
-    hit_rank = '0;
-    for (int i = 0; i < GROUP; i++) begin
-      running = running + COUNT_W'(walk_eligible[i]);
-      walk_prefix[i] = running;
-      walk_hit[i] = walk_eligible[i] && KC_W'(walk_prefix[i]) == remaining_r;
-      hit_rank = hit_rank | ({RANK_W{walk_hit[i]}} & {~walk_group_r, ~GROUP_W'(i)});
+    hit_lane = '0;
+    for (int j = 0; j < WALK_LANES; j++) begin
+      running = running + WALK_COUNT_W'(walk_counted[j]);
+      walk_prefix[j] = running;
+      walk_hit[j] = walk_counted[j] && REMAIN_W'(walk_prefix[j]) == remaining_r;
+      hit_lane = hit_lane | ({WALK_LANE_W{walk_hit[j]}} & WALK_LANE_W'(j));
     end
   end
+
+  assign hit_position = {walk_group_r, walk_bottom_r ? hit_lane : ~hit_lane};
 
   always_comb begin
     found_nxt     = found_r;
@@ -252,13 +257,13 @@ module sop_pattern_setup
     rank_min_nxt  = rank_min_r;
     if (state_r == SETUP_PREP) begin
       found_nxt     = 1'b0;
-      remaining_nxt = KC_W'(k_r) + KC_W'(CRC_LEN);
+      remaining_nxt = remaining_init;
       rank_min_nxt  = '0;
     end else if (walk_valid_r && !found_r) begin
-      remaining_nxt = remaining_r - KC_W'(walk_prefix[GROUP-1]);
+      remaining_nxt = remaining_r - REMAIN_W'(walk_prefix[WALK_LANES-1]);
       if (walk_hit != '0) begin
         found_nxt    = 1'b1;
-        rank_min_nxt = hit_rank;
+        rank_min_nxt = hit_position;
       end
     end
   end
@@ -266,13 +271,13 @@ module sop_pattern_setup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_issue_r <= 1'b0;
-      walk_idx_r   <= '0;
+      walk_addr_r  <= '0;
       walk_valid_r <= 1'b0;
       remaining_r  <= '0;
       found_r      <= 1'b0;
     end else begin
       walk_issue_r <= walk_issue_nxt;
-      walk_idx_r   <= walk_idx_nxt;
+      walk_addr_r  <= walk_addr_nxt;
       walk_valid_r <= walk_issue_r;
       remaining_r  <= remaining_nxt;
       found_r      <= found_nxt;
@@ -280,11 +285,11 @@ module sop_pattern_setup
   end
 
   always_ff @(posedge i_clk) begin
-    walk_group_r <= walk_idx_r;
+    walk_group_r <= walk_addr_r;
     rank_min_r   <= rank_min_nxt;
   end
 
-  // filter issue, eight table entries a cycle
+  // filter issue, two table entries a cycle
   always_comb begin
     filter_issue_nxt = filter_issue_r;
     filter_idx_nxt   = filter_idx_r;
@@ -292,33 +297,24 @@ module sop_pattern_setup
       filter_issue_nxt = 1'b1;
       filter_idx_nxt   = '0;
     end else if (filter_issue_r) begin
-      filter_idx_nxt = filter_idx_r + PI_WORD_W'(1);
-      if (filter_idx_r == PI_WORD_W'(PI_WORDS - 1)) begin
+      filter_idx_nxt = filter_idx_r + FILTER_W'(1);
+      if (filter_idx_r == FILTER_W'(FILTER_STEPS - 1)) begin
         filter_issue_nxt = 1'b0;
       end
     end
   end
 
-  // keep entries at or above 164 - kc, packed in table order
+  // keep entries at or above 164 - kc, in table order
   always_comb begin
-    keep_count   = '0;
-    packed_group = '0;
-    for (int i = 0; i < GROUP; i++) begin
-      logic [TABLE_IDX_W-1:0] table_idx;
+    logic [GROUP_W-1:0] slot;
+    slot = fill_r;
+    for (int j = 0; j < FILTER_LANES; j++) begin
       logic [PI_W-1:0] entry;
-      table_idx = {filter_idx_r, GROUP_W'(i)};
-      entry = (int'(table_idx) < KC_MAX) ? sop_tables_pkg::CRC_INTERLEAVER[table_idx] : '0;
-      entry_keep[i] = int'(table_idx) < KC_MAX && entry >= pi_base_r;
-      entry_value[i] = entry - pi_base_r;
-      entry_slot[i] = GROUP_W'(keep_count);
-      keep_count = keep_count + COUNT_W'(entry_keep[i]);
-    end
-    for (int j = 0; j < GROUP; j++) begin
-      for (int i = 0; i < GROUP; i++) begin
-        if (entry_keep[i] && entry_slot[i] == GROUP_W'(j)) begin
-          packed_group[j] = packed_group[j] | entry_value[i];
-        end
-      end
+      entry = sop_tables_pkg::CRC_INTERLEAVER[TABLE_IDX_W'({filter_idx_r, FILTER_LANE_W'(j)})];
+      entry_keep[j] = entry >= pi_base_r;
+      entry_value[j] = entry - pi_base_r;
+      entry_slot[j] = slot;
+      slot = slot + GROUP_W'(entry_keep[j]);
     end
   end
 
@@ -347,39 +343,41 @@ module sop_pattern_setup
     partial_r <= partial_nxt;
   end
 
-  // append the packed group to the partial word
+  // kept entries land at the next free bytes of the partial word
+  // Slots wrap, so an entry that overflows a full word already sits in byte 0
+  // of the next one, and the bytes above the fill level are stale.
   always_comb begin
-    for (int p = 0; p < WINDOW; p++) begin
-      window[p] = '0;
-      if (p < GROUP && COUNT_W'(p) < fill_r) begin
-        window[p] = partial_r[p%GROUP];
-      end else if (p >= int'(fill_r) && p - int'(fill_r) < GROUP) begin
-        window[p] = packed_group[(p-int'(fill_r))%GROUP];
+    partial_nxt = partial_r;
+    for (int j = FILTER_LANES - 1; j >= 0; j--) begin
+      if (entry_keep[j]) begin
+        partial_nxt[entry_slot[j]] = entry_value[j];
       end
     end
   end
 
-  assign fill_total = fill_r + keep_count;
+  assign fill_total = {1'b0, fill_r} + (GROUP_W + 1)'($countones(entry_keep));
   assign flush = state_r == SETUP_RUN && !filter_issue_r && fill_r != '0;
 
   always_comb begin
-    partial_nxt  = partial_r;
     fill_nxt     = fill_r;
     word_idx_nxt = word_idx_r;
     wr_en        = 1'b0;
-    wr_group     = window[GROUP-1:0];
+    wr_group     = partial_nxt;
     if (state_r == SETUP_PREP) begin
       fill_nxt     = '0;
       word_idx_nxt = '0;
     end else if (filter_issue_r) begin
-      if (fill_total >= COUNT_W'(GROUP)) begin
+      fill_nxt = fill_total[GROUP_W-1:0];
+      if (fill_total[GROUP_W]) begin
         wr_en        = 1'b1;
-        partial_nxt  = window[WINDOW-1:GROUP];
-        fill_nxt     = fill_total - COUNT_W'(GROUP);
         word_idx_nxt = word_idx_r + PI_WORD_W'(1);
-      end else begin
-        partial_nxt = window[GROUP-1:0];
-        fill_nxt = fill_total;
+      end
+      // low bytes below the fill level still hold the written word, not the
+      // entries that wrapped into the next one
+      for (int p = 0; p < FILTER_LANES - 1; p++) begin
+        if (GROUP_W'(p) < fill_r) begin
+          wr_group[p] = partial_r[p];
+        end
       end
     end else if (flush) begin
       wr_en        = 1'b1;
@@ -396,10 +394,8 @@ module sop_pattern_setup
   assign o_params = '{
           n_log: n_log_r,
           k: k_r,
-          block_full: block_full_r,
-          edge_block: edge_block_r,
-          edge_offset: edge_offset_r,
-          edge_keep_high: edge_keep_high_r,
+          bound: bound_r,
+          keep_high: keep_high_r,
           u_min: u_min_r,
           rank_min: rank_min_r
       };
@@ -424,8 +420,9 @@ module sop_pattern_setup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> i_cmd_job.k >= K_W'(K_MIN) && i_cmd_job.k <= K_W'(K_MAX) &&
       i_cmd_job.mode inside {RM_REPETITION, RM_PUNCTURING, RM_SHORTENING});
-  a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r < COUNT_W'(GROUP));
+  a_walk_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SETUP_PREP |-> remaining_init != '0);
   a_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_en |-> word_idx_r < PI_WORD_W'(PI_WORDS));

@@ -113,17 +113,15 @@ module sop_pattern_stream
   assign non_frozen_nxt = eligible && rank_r >= i_params.rank_min;
 
   sop_pattern_eligible u_eligible (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_valid         (issue),
-      .i_u             (u_r),
-      .i_n_log         (i_params.n_log),
-      .i_block_full    (i_params.block_full),
-      .i_edge_block    (i_params.edge_block),
-      .i_edge_offset   (i_params.edge_offset),
-      .i_edge_keep_high(i_params.edge_keep_high),
-      .i_u_min         (i_params.u_min),
-      .o_eligible      (eligible)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (issue),
+      .i_u        (u_r),
+      .i_n_log    (i_params.n_log),
+      .i_bound    (i_params.bound),
+      .i_keep_high(i_params.keep_high),
+      .i_u_min    (i_params.u_min),
+      .o_eligible (eligible)
   );
 
   // leaf type of the k-th non-frozen leaf

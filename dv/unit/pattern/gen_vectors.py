@@ -50,6 +50,9 @@ def job_cases(rng):
     # puncturing jobs whose non-frozen set moves when the extra-frozen bound is off by one
     cases += [(53, 195), (35, 195), (103, 386), (50, 192), (137, 385), (133, 386)]
 
+    # longest reliability walks of each direction and mode
+    cases += [(104, 288), (104, 256), (87, 254), (40, 128), (31, 126), (140, 374), (140, 257)]
+
     # smallest and largest payload
     for k in (1, 140):
         for e in (k + 24, k + 25, 100, 200, 256, 300, 511, 512, 513, 1000, 1024, 2048):

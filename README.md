@@ -130,11 +130,7 @@ decoded candidate by the testbench.
   whose own LLR has the wrong sign at a CRC bit is pruned by the CRC-bit rule.
 - No vector has two passing paths tied at a saturated metric of 4,095. Ties
   at equal metrics and single winners at 4,095 are tested.
-- Mutant m25 of `dv/mutants/mutants.tsv` survives its test and is waived.
-  It leaves one puncturing position out of the pre-frozen set, which changes
-  no leaf type for any legal job (checked over all 35,832 puncturing jobs by
-  `dv/mutants/m25_check.py`), but it is not proved equivalent by eqy, because
-  the equivalence holds only for legal jobs. Mutant m23 is proved equivalent
-  by eqy.
+- Mutant m23 of `dv/mutants/mutants.tsv` survives its test and is proved
+  equivalent by eqy.
 - The ownership proof of `make formal` covers N = 32. Longer codes are checked
   by a random simulation of `sop_scu` with `sop_pathmem`.
