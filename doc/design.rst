@@ -408,3 +408,24 @@ result queue holds two results, and the formatter has a registered output
 stage. AXI4-Lite writes and reads each take at most one transfer every two
 cycles. Address bits [1:0] are ignored.
 
+Area budget
+-----------
+
+Every unit has a budget of standard cells outside the macros, and the budgets
+add up to 53,500 against the requirement of under 55,000. ``make synth``
+prints the count of every unit beside its budget. The measured column is from
+``make synth`` on the RTL of this manual.
+
+=============== ====== ========
+Unit            Budget Measured
+=============== ====== ========
+``sop_scu``     19,500 17,156
+``sop_select``   9,800 8,950
+``sop_pattern``  6,000 5,396
+``sop_host``     5,500 5,022
+``sop_ratercv``  4,800 4,341
+``sop_crc``      4,200 3,730
+``sop_pathmem``  3,500 3,043
+``sop_top``        200 180
+total           53,500 47,818
+=============== ====== ========

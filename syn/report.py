@@ -7,6 +7,18 @@ from pathlib import Path
 
 MACROS = ("fakeregfile_", "fakeram")
 
+# standard cells per unit, as budgeted in the design manual
+BUDGET = {
+    "sop_host": 5500,
+    "sop_ratercv": 4800,
+    "sop_pattern": 6000,
+    "sop_scu": 19500,
+    "sop_pathmem": 3500,
+    "sop_select": 9800,
+    "sop_crc": 4200,
+    "sop_top": 200,
+}
+
 
 def main():
     build = Path(sys.argv[1])
@@ -39,17 +51,22 @@ def main():
         sys.exit(f"{stat}: no macro cells found")
 
     total = units[0][0] - macros
-    per_module = {}
+
+    # each sop_ram_ entry holds exactly one macro
+    per_unit = dict.fromkeys(BUDGET, 0)
     for count, name in units[1:]:
-        module = name.split("$")[0]
-        if module.startswith("sop_ram_"):
-            continue
-        cells, instances = per_module.get(module, (0, 0))
-        per_module[module] = (cells + count, instances + 1)
-    for module, (cells, instances) in per_module.items():
-        print(f"cells {module:20s} {cells:6d} in {instances} instance(s)")
+        module, _, path = name.partition("$")
+        instance = path.split(".")[1]
+        unit = "sop_" + instance.removeprefix("u_")
+        if unit not in per_unit:
+            sys.exit(f"{stat}: instance {path} belongs to no budgeted unit")
+        per_unit[unit] += count - (1 if module.startswith("sop_ram_") else 0)
+    per_unit["sop_top"] = total - sum(per_unit.values())
+    for unit, cells in per_unit.items():
+        over = "  over budget" if cells > BUDGET[unit] else ""
+        print(f"cells {unit:12s} {cells:6d} budget {BUDGET[unit]:6d}{over}")
     print(f"macros: {macros}")
-    print(f"standard cells outside macros: {total} (target under 55000)")
+    print(f"standard cells outside macros: {total} (budget {sum(BUDGET.values())}, target under 55000)")
 
     slack = re.search(r"^worst setup slack: (-?[\d.]+) ps", sta.read_text(), re.M)
     if not slack:
