@@ -237,9 +237,13 @@ Tree walk
 ``sop_scu`` walks the SC tree in the standard order. An operation at level s
 reads word c of both halves of level s and produces word c of level s - 1 for
 all eight slots in lockstep, in max(1, 2^(s-4)) cycles. Each slot has eight
-f/g elements. Internal LLRs are stored in sign-magnitude form, which shrinks
-the f element to a comparator and a multiplexer, and the leaf LLR is converted
-back to two's complement at the leaf event.
+f/g elements. Internal LLRs are stored in sign-magnitude form, and the leaf
+LLR is converted back to two's complement at the leaf event. An element forms
+|a| + |b| or |a| - |b| on one ripple carry chain, and the carry out is the
+magnitude compare of both f and g. A second chain marks where the difference is
+nonzero, for the negation. The bit stages of the chain and of the output are
+kept as blocks of their own in synthesis, because the mapper rebuilds a
+flattened ripple chain as a lookahead tree of more than twice the cells.
 
 The schedule has an issue stage and a compute stage. Bank, channel and
 partial-sum macro reads are issued in the issue stage. In the compute stage the
