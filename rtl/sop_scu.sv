@@ -482,8 +482,8 @@ module sop_scu
       LEAF_CRC: last_saving = WALK_W'(1);
       default: last_saving = '0;
     endcase
-    return n_eighth * WALK_W'(n_log + N_LOG_W'(11)) + (n_eighth >> 1) + leaf_cost + WALK_W'(4)
-        - last_saving;
+    return n_eighth * WALK_W'(n_log + N_LOG_W'(11)) + WALK_W'(15) * (n_eighth >> 1) + leaf_cost
+        + WALK_W'(4) - last_saving;
   endfunction
 
   always_ff @(posedge i_clk) begin

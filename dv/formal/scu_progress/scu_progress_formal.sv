@@ -35,8 +35,8 @@ module scu_progress_formal
       LEAF_CRC: last_saving = CYCLE_W'(1);
       default: last_saving = '0;
     endcase
-    return CYCLE_W'((N / 8) * (N_LOG + 11) + N / 16) + payload_cost + crc_leaves + CYCLE_W'(4)
-        - last_saving;
+    return CYCLE_W'((N / 8) * (N_LOG + 11) + 15 * N / 16) + payload_cost + crc_leaves
+        + CYCLE_W'(4) - last_saving;
   endfunction
 
   // decode unit outputs that play no part in the walk length
@@ -174,9 +174,11 @@ module scu_progress_formal
   end
 
   // Schedule invariant for the induction. It names the issue-stage registers of sop_scu
-  // and counts the op words and level-5 bubbles issued before the current position, so it
-  // must follow any change to the walk order, the word count of a level or the bubbles.
-  localparam int BUBBLE_LEVEL = 5;
+  // and counts the op words and bubbles issued before the current position, so it must
+  // follow any change to the walk order, the word count of a level or the bubbles. Every
+  // op at levels 2 to 5 is followed by one bubble, the one before the f op below it.
+  localparam int FIRST_BUBBLE_LEVEL = 2;
+  localparam int LAST_BUBBLE_LEVEL = 5;
   localparam logic [2:0] SCU_IDLE = 3'd0;
   localparam logic [2:0] SCU_RUN = 3'd1;
   localparam logic [2:0] SCU_SURV = 3'd2;
@@ -247,9 +249,9 @@ module scu_progress_formal
     bubbles = 0;
     for (int level = 1; level <= N_LOG; level++) begin
       words += level_words(level) * ops_before(level, int'(u_scu.leaf_r), int'(u_scu.level_r));
-    end
-    if (N_LOG >= BUBBLE_LEVEL) begin
-      bubbles = ops_before(BUBBLE_LEVEL, int'(u_scu.leaf_r), int'(u_scu.level_r));
+      if (level >= FIRST_BUBBLE_LEVEL && level <= LAST_BUBBLE_LEVEL) begin
+        bubbles += ops_before(level, int'(u_scu.leaf_r), int'(u_scu.level_r));
+      end
     end
     scheduled = CYCLE_W'(1 + words + bubbles) + payload_cost_r + crc_leaves_r;
   end
