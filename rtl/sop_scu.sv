@@ -467,6 +467,7 @@ module sop_scu
   logic [WALK_W-1:0] walk_elapsed_r;
   logic [WALK_W-1:0] walk_leaf_cost_r;
   logic walk_surv_wait_r;
+  logic walk_type_wait;
   logic [WALK_W-1:0] walk_budget;
   logic [WALK_W-1:0] walk_exact;
 
@@ -486,6 +487,11 @@ module sop_scu
         + WALK_W'(4) - last_saving;
   endfunction
 
+  // A leaf issue held back by an empty leaf-type stream adds its cycle. The pattern unit
+  // never leaves the stream empty in a walk, but the unit testbench does.
+  assign walk_type_wait = walk_r && leaf_op && !i_leaf_type_valid
+      && (state_r == ST_RUN || state_r == ST_SURV);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_r           <= 1'b0;
@@ -496,7 +502,7 @@ module sop_scu
       if (walk_r) begin
         walk_elapsed_r <= walk_elapsed_r + WALK_W'(1);
       end
-      if ((o_leaf_valid && o_leaf_type.kind != LEAF_FROZEN) || walk_surv_wait_r) begin
+      if ((o_leaf_valid && o_leaf_type.kind != LEAF_FROZEN) || walk_surv_wait_r || walk_type_wait) begin
         walk_leaf_cost_r <= walk_leaf_cost_r + WALK_W'(1);
       end
       walk_surv_wait_r <= (walk_surv_wait_r || (o_leaf_valid && o_leaf_type.kind == LEAF_PAYLOAD))
