@@ -49,7 +49,7 @@ microarchitecture in `doc/design.rst` and the design-review table in
 |---|---|
 | `rtl/` | SystemVerilog RTL, `sop_top.f` file list |
 | `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
-| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu and sop_select |
+| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu, sop_select, and sop_select with sop_crc |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/coverage/` | coverage exclusions, each with its reason |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the evidence for its two equivalent rows |
@@ -75,7 +75,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
-| `make test` | model self-checks, four unit testbenches and the top-level tests of `dv/tests.list` |
+| `make test` | model self-checks, five unit testbenches and the top-level tests of `dv/tests.list` |
 | `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics) and of the row-pointer ownership (N = 32) |
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
@@ -128,8 +128,6 @@ decoded candidate by the testbench.
   soft bits then saturate the 8-bit internal LLRs. Both models show an error
   floor of about 0.1 to 0.5% above the 1% point, because a correct path
   whose own LLR has the wrong sign at a CRC bit is pruned by the CRC-bit rule.
-- No vector has two passing paths tied at a saturated metric of 4,095. Ties
-  at equal metrics and single winners at 4,095 are tested.
 - Mutant m25 of `dv/mutants/mutants.tsv` survives its test and is waived.
   It leaves one puncturing position out of the pre-frozen set, which changes
   no leaf type for any legal job (checked over all 35,832 puncturing jobs by
