@@ -4,6 +4,9 @@ JOBS ?= 4
 
 RTL_LIST := rtl/sop_top.f
 
+# rtl/sop_tables_pkg.sv is written by scripts/gen_tables.py, so its layout is left as generated
+FORMAT_FILES := $(filter-out rtl/sop_tables_pkg.sv,$(wildcard rtl/*.sv)) $(sort $(shell find dv -name '*.sv'))
+
 .PHONY: all lint test elab formal coverage mutants synth accuracy tables clean
 
 all: lint elab test
@@ -15,6 +18,11 @@ lint:
 	verilator --lint-only -Wall --top-module sop_top -f $(RTL_LIST)
 	slang --top sop_top -f $(RTL_LIST)
 	slang --top sop_top -DSYNTHESIS -DSOP_ASAP7_MACROS syn/asap7_macros.sv -f $(RTL_LIST)
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; \
+	exit $$status
 
 elab:
 	bash scripts/elab.sh $(BUILD)

@@ -8,9 +8,9 @@ module sop_clock_gate (
 
 `ifdef SOP_ASAP7_MACROS
   ICGx1_ASAP7_75t_R u_icg (
-      .CLK(i_clk),
-      .ENA(i_en),
-      .SE (i_test_en),
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
       .GCLK(o_clk)
   );
 `else

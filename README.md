@@ -68,12 +68,12 @@ make lint elab test
 This is the test command. `.ci/run` installs the Python packages of
 `dv/model/requirements.txt`, runs it and then runs `make formal coverage
 mutants`. The tools are Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys and Python 3.11 with NumPy and py3gpp 0.6.0. `make synth` needs
+SymbiYosys, Verible and Python 3.11 with NumPy and py3gpp 0.6.0. `make synth` needs
 OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build, `verible-verilog-format --verify` on the RTL and testbench sources except the generated `rtl/sop_tables_pkg.sv` |
 | `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
 | `make test` | model self-checks, five unit testbenches and the top-level tests of `dv/tests.list` |
 | `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics) and of the row-pointer ownership (N = 32) |
