@@ -117,8 +117,9 @@ for id in "${ids[@]}"; do
   fi
   case $result in
   killed)
-    note=$(grep -m1 -E 'Assertion failed|%Fatal|%Error|error:|over the bound|watchdog|[1-9][0-9]* failed' \
-      "$build/$id/test.log")
+    note=$(grep -m1 -E 'Assertion failed|%Fatal|%Error|error:|over the bound|watchdog' "$build/$id/test.log" ||
+      grep -E '[1-9][0-9]* failed' "$build/$id/test.log" | tail -n 1)
+    note=${note:0:90}
     ;;
   equivalent) note=$waiver ;;
   survived) [[ -n $waiver ]] && result="survived, waived" && note=$waiver ;;
@@ -128,7 +129,7 @@ for id in "${ids[@]}"; do
   *) failed=$((failed + 1)) ;;
   esac
   printf '%-4s %-8s %-26s %-5s %-9s %-20s %-17s %s\n' \
-    "$id" "$unit" "${file#rtl/}" "$line" "$class" "$test" "$result" "${note:0:90}"
+    "$id" "$unit" "${file#rtl/}" "$line" "$class" "$test" "$result" "$note"
 done
 
 echo "$passed passed, $failed failed"
