@@ -49,7 +49,8 @@ microarchitecture in `doc/design.rst` and the design-review table in
 |---|---|
 | `rtl/` | SystemVerilog RTL, `sop_top.f` file list |
 | `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
-| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu, sop_select, and sop_select with sop_crc |
+| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu, the f/g element, sop_select, and sop_select with sop_crc |
+| `dv/gls/` | macro, flop and clock-gate models for netlist simulation, and the reset testbench of the netlist |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/coverage/` | coverage exclusions, each with its reason |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the evidence for its two equivalent rows |
@@ -100,26 +101,23 @@ sionna or torch.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, N = 512, K = 140, last LLR beat to result header | 1,772 to 1,804 cycles (worst at E = 257) | at most 2,400 | `make test` (top_latency) |
-| 48 candidates N = 512, K = 140 back to back | 84,921 cycles | at most 120,000 | `make test` (top_throughput) |
+| latency, N = 512, K = 140, last LLR beat to result header | 2,220 to 2,270 cycles (worst at E = 257) | at most 2,400 | `make test` (top_latency) |
+| 48 candidates N = 512, K = 140 back to back | 106,425 cycles | at most 120,000 | `make test` (top_throughput) |
 | noiseless candidates, every N and mode | 96 of 96 pass with their payload | all | `make test` (top_noiseless) |
 | noisy candidates against the fixed-point model | 40 of 40 bit exact | all | `make test` (top_noisy) |
 | RTL against the fixed-point model at the two accuracy points | 400 of 400 bit exact (200 frames per point) | 200 frames per point | `make test` (top_accuracy) |
 | fixed-point loss at 1% block error rate, K = 40, E = 432 | -0.03 dB (1% at -3.99 dB Es/N0) | within 0.25 dB | `make accuracy` |
 | fixed-point loss at 1% block error rate, K = 140, E = 1,728 | 0.05 dB (1% at -5.98 dB Es/N0) | within 0.25 dB | `make accuracy` |
-| line and branch coverage of the RTL, after listed exclusions | 100% lines, 100% branches | 90% | `make coverage` |
-| standard cells outside macros (26 macros) | 60,633 | under 55,000 | `make synth` |
-| worst setup slack, slow corner, before placement | +1,411 ps | not negative | `make synth` |
+| line and branch coverage of the RTL, after listed exclusions | 99.9% lines (1,473 of 1,474), 99.5% branches (417 of 419) | 90% | `make coverage` |
+| standard cells outside macros (28 macros) | 47,818 | under 55,000 | `make synth` |
+| worst setup slack, slow corner, before placement | +1,254 ps | not negative | `make synth` |
+| synthesized netlist on the short noiseless set (14 candidates, every N and mode) | 14 of 14 pass | all | `make gls` |
 
 The per-candidate cycle bound of `doc/interface.rst` is checked on every
 decoded candidate by the testbench.
 
 ## Known issues
 
-- Area: `make synth` gives 60,633 standard cells outside the macros against
-  the target of under 55,000, after two attempts (81,000 at the first). The
-  largest items are the 64 f/g elements (11,880 cells), the LLR crossbar
-  (9,619) and the selection network (7,633).
 - `make pnr` (layout at both corners, netlist simulation from X) has not been
   built or run.
 - The accuracy figures come from 1,500 frames per SNR point and a
@@ -135,3 +133,6 @@ decoded candidate by the testbench.
   by a random simulation of `sop_scu` with `sop_pathmem`. The tree-walk length
   proof covers N = 32 and 64, and the result-order proof a descriptor queue of
   four entries. Their concurrent assertions check every size in simulation.
+  The result-order proof shows that a host whose decode and load stages answer
+  at once sends its next result within eight cycles. Progress under any
+  longer answer delay is covered by the cycle watchdog of the testbench only.
