@@ -53,7 +53,7 @@ microarchitecture in `doc/design.rst` and the design-review table in
 | `dv/gls/` | macro, flop and clock-gate models for netlist simulation, and the reset testbench of the netlist |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/coverage/` | coverage exclusions, each with its reason |
-| `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the evidence for its two equivalent rows |
+| `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the eqy proof of its equivalent row |
 | `dv/model/` | Python reference model, encoders and vector generator |
 | `dv/tests/cases/` | vector sets written by `dv/model/gen_cases.py` |
 | `syn/` | OpenROAD flow configuration, SDC and report script |
