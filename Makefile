@@ -4,7 +4,11 @@ JOBS ?= 4
 
 RTL_LIST := rtl/sop_top.f
 
-.PHONY: all lint test elab formal coverage mutants synth accuracy tables clean
+# layout runs one unit at a time, UNIT=sop_scu for one of them
+UNITS := sop_scu sop_select sop_crc sop_pathmem sop_ratercv sop_pattern sop_host
+UNIT ?= $(UNITS)
+
+.PHONY: all lint test elab formal coverage mutants synth pnr accuracy tables clean
 
 all: lint elab test
 
@@ -33,6 +37,9 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
 accuracy:
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432

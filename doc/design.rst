@@ -319,3 +319,39 @@ result queue holds two results, and the formatter has a registered output
 stage. AXI4-Lite writes and reads each take at most one transfer every two
 cycles. Address bits [1:0] are ignored.
 
+
+Layout constraints
+------------------
+
+Layout runs on one unit at a time, each unit being the top of its own run, at
+a clock period of 3,125 ps at the WC and BC corners. The pins of ``sop_top``
+keep the delays used in synthesis, 600 ps maximum and 50 ps minimum for both
+inputs and outputs. A unit that carries such a pin (the AXI4-Lite, job,
+result and interrupt pins of ``sop_host``, the LLR stream pins of
+``sop_ratercv`` and ``i_rst_n`` of every unit) uses the same figures. The
+reset is synchronous, so layout times it as a data input.
+
+A signal between two units is cut at a point S of the cycle. The driving unit
+must deliver it by S, so it sees an output delay of 3,125 ps - S, and the
+receiving unit sees an input delay of S. S lies near the middle of the slack
+that the signal had with both units synthesized alone at the WC corner, and a
+signal with several receivers takes the point of its tightest receiver. For
+hold, every receiving unit assumes that its inputs change no earlier than
+50 ps after the clock edge (a minimum input delay of 50 ps), and every driving
+unit is held to that by a minimum output delay of -50 ps.
+
+======================================== =============== ============================================ ====== =================
+Signal                                   Driver          Receivers                                    S (ps) Output delay (ps)
+======================================== =============== ============================================ ====== =================
+``leaf_llr``                             ``sop_scu``     ``sop_select``, ``sop_crc``                  800    2,325
+``row_ptr``                              ``sop_pathmem`` ``sop_scu``                                  800    2,325
+``chan_rd_data_lo``, ``chan_rd_data_hi`` ``sop_ratercv`` ``sop_scu``                                  1,100  2,025
+``leaf_type_valid``                      ``sop_pattern`` ``sop_scu``                                  1,100  2,025
+``dec_job``                              ``sop_host``    ``sop_scu``, ``sop_pathmem``, ``sop_crc``    1,100  2,025
+``leaf_type``                            ``sop_scu``     ``sop_pathmem``, ``sop_select``, ``sop_crc`` 1,100  2,025
+``surv_valid``                           ``sop_select``  ``sop_scu``, ``sop_pathmem``, ``sop_crc``    1,100  2,025
+``metric``, ``order``                    ``sop_select``  ``sop_crc``                                  1,100  2,025
+``early_stop``                           ``sop_crc``     ``sop_scu``                                  1,100  2,025
+``surv_parent``, ``surv_bit``            ``sop_select``  ``sop_scu``, ``sop_pathmem``, ``sop_crc``    2,000  1,125
+every other signal between units                                                                      1,500  1,625
+======================================== =============== ============================================ ====== =================

@@ -30,3 +30,10 @@ export PLACE_DENSITY = 0.60
 
 # the constant tables are read as ROMs of up to 6,144 bits, which become logic, not flops
 export SYNTH_MEMORY_MAX_BITS = 8192
+
+# the selection network routes densely
+ifeq ($(DESIGN_NAME),sop_select)
+  export CORE_UTILIZATION = 35
+endif
+
+export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl

@@ -1,15 +1,103 @@
 # units are picoseconds
 set clock_period 3125
-set io_max 600
-set io_min 50
+
+# chip pins
+set chip_max 600
+set chip_min 50
+
+# pins between units, cut at one point of the cycle
+set unit_split 1500
+set unit_min 50
+set unit_splits {
+  sop_scu/o_leaf_llr 800
+  sop_select/i_leaf_llr 800
+  sop_crc/i_leaf_llr 800
+  sop_pathmem/o_row_ptr 800
+  sop_scu/i_row_ptr 800
+  sop_ratercv/o_chan_rd_data_lo 1100
+  sop_ratercv/o_chan_rd_data_hi 1100
+  sop_scu/i_chan_rd_data_lo 1100
+  sop_scu/i_chan_rd_data_hi 1100
+  sop_pattern/o_leaf_type_valid 1100
+  sop_scu/i_leaf_type_valid 1100
+  sop_host/o_dec_job 1100
+  sop_scu/i_dec_n_log 1100
+  sop_pathmem/i_dec_k 1100
+  sop_crc/i_dec_k 1100
+  sop_crc/i_dec_rnti 1100
+  sop_scu/o_leaf_type 1100
+  sop_pathmem/i_leaf_type 1100
+  sop_select/i_leaf_type 1100
+  sop_crc/i_leaf_type 1100
+  sop_select/o_surv_valid 1100
+  sop_scu/i_surv_valid 1100
+  sop_pathmem/i_surv_valid 1100
+  sop_crc/i_surv_valid 1100
+  sop_select/o_metric 1100
+  sop_select/o_order 1100
+  sop_crc/i_metric 1100
+  sop_crc/i_order 1100
+  sop_crc/o_early_stop 1100
+  sop_scu/i_abort 1100
+  sop_select/o_surv_parent 2000
+  sop_select/o_surv_bit 2000
+  sop_scu/i_surv_bit 2000
+  sop_pathmem/i_surv_parent 2000
+  sop_pathmem/i_surv_bit 2000
+  sop_crc/i_surv_parent 2000
+  sop_crc/i_surv_bit 2000
+}
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set top_name [current_design]
+if {$top_name eq "sop_top"} {
+  set chip_pins [delete_from_list [all_inputs] [get_ports i_clk]]
+  set chip_pins [concat $chip_pins [all_outputs]]
+} else {
+  set chip_pins [get_ports -quiet {i_rst_n i_axil_* o_axil_* i_job_* o_job_* i_res_* o_res_* o_irq i_llr_* o_llr_*}]
+}
+set chip_names {}
+foreach unit_pin $chip_pins {
+  lappend chip_names [get_full_name $unit_pin]
+}
 
-# the reset tree is built in layout, so before placement only data pins are timed
-set_false_path -from [get_ports i_rst_n]
+foreach unit_pin [get_ports *] {
+  set pin_name [get_full_name $unit_pin]
+  if {$pin_name eq "i_clk"} {
+    continue
+  }
+  set pin_input [expr {[get_property $unit_pin direction] eq "input"}]
+
+  # chip pins
+  if {[lsearch -exact $chip_names $pin_name] >= 0} {
+    if {$pin_input} {
+      set_input_delay -max $chip_max -clock core_clock $unit_pin
+      set_input_delay -min $chip_min -clock core_clock $unit_pin
+    } else {
+      set_output_delay -max $chip_max -clock core_clock $unit_pin
+      set_output_delay -min $chip_min -clock core_clock $unit_pin
+    }
+    continue
+  }
+
+  # pins between units
+  set pin_key $top_name/[regsub {\[[0-9]+\]$} $pin_name ""]
+  set pin_split $unit_split
+  if {[dict exists $unit_splits $pin_key]} {
+    set pin_split [dict get $unit_splits $pin_key]
+  }
+  if {$pin_input} {
+    set_input_delay -max $pin_split -clock core_clock $unit_pin
+    set_input_delay -min $unit_min -clock core_clock $unit_pin
+  } else {
+    set_output_delay -max [expr {$clock_period - $pin_split}] -clock core_clock $unit_pin
+    set_output_delay -min [expr {-$unit_min}] -clock core_clock $unit_pin
+  }
+}
+
+# make synth times the netlist before any buffer is placed on the reset net, which
+# fans out to every flop, so there the reset pin is left out. layout times it.
+if {[info exists ::sop_prelayout]} {
+  set_false_path -from [get_ports i_rst_n]
+}
