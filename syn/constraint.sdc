@@ -54,8 +54,18 @@ set top_name [current_design]
 if {$top_name eq "sop_top"} {
   set chip_pins [delete_from_list [all_inputs] [get_ports i_clk]]
   set chip_pins [concat $chip_pins [all_outputs]]
+  set reference {}
 } else {
   set chip_pins [get_ports -quiet {i_rst_n i_axil_* o_axil_* i_job_* o_job_* i_res_* o_res_* o_irq i_llr_* o_llr_*}]
+
+  # a unit is placed with its own clock tree, and the flops at the other end of its pins
+  # sit on branches of the same balanced tree. so its pins are timed from the clock at one
+  # of its flops, not from the clock pin, to avoid hold buffers against an ideal edge.
+  set clock_pin_names {}
+  foreach clock_pin [all_registers -edge_triggered -clock_pins] {
+    lappend clock_pin_names [get_full_name $clock_pin]
+  }
+  set reference [list -reference_pin [get_pins [lindex [lsort [lsearch -all -inline $clock_pin_names */CLK]] 0]]]
 }
 set chip_names {}
 foreach unit_pin $chip_pins {
@@ -64,19 +74,20 @@ foreach unit_pin $chip_pins {
 
 foreach unit_pin [get_ports *] {
   set pin_name [get_full_name $unit_pin]
-  if {$pin_name eq "i_clk"} {
+  set pin_direction [get_property $unit_pin direction]
+  if {$pin_name eq "i_clk" || $pin_direction ni {input output}} {
     continue
   }
-  set pin_input [expr {[get_property $unit_pin direction] eq "input"}]
+  set pin_input [expr {$pin_direction eq "input"}]
 
   # chip pins
   if {[lsearch -exact $chip_names $pin_name] >= 0} {
     if {$pin_input} {
-      set_input_delay -max $chip_max -clock core_clock $unit_pin
-      set_input_delay -min $chip_min -clock core_clock $unit_pin
+      set_input_delay -max $chip_max -clock core_clock {*}$reference $unit_pin
+      set_input_delay -min $chip_min -clock core_clock {*}$reference $unit_pin
     } else {
-      set_output_delay -max $chip_max -clock core_clock $unit_pin
-      set_output_delay -min $chip_min -clock core_clock $unit_pin
+      set_output_delay -max $chip_max -clock core_clock {*}$reference $unit_pin
+      set_output_delay -min $chip_min -clock core_clock {*}$reference $unit_pin
     }
     continue
   }
@@ -88,11 +99,11 @@ foreach unit_pin [get_ports *] {
     set pin_split [dict get $unit_splits $pin_key]
   }
   if {$pin_input} {
-    set_input_delay -max $pin_split -clock core_clock $unit_pin
-    set_input_delay -min $unit_min -clock core_clock $unit_pin
+    set_input_delay -max $pin_split -clock core_clock {*}$reference $unit_pin
+    set_input_delay -min $unit_min -clock core_clock {*}$reference $unit_pin
   } else {
-    set_output_delay -max [expr {$clock_period - $pin_split}] -clock core_clock $unit_pin
-    set_output_delay -min [expr {-$unit_min}] -clock core_clock $unit_pin
+    set_output_delay -max [expr {$clock_period - $pin_split}] -clock core_clock {*}$reference $unit_pin
+    set_output_delay -min [expr {-$unit_min}] -clock core_clock {*}$reference $unit_pin
   }
 }
 

@@ -54,7 +54,7 @@ def unit_figures(work):
         fail(f"{checks_path}: missing corner or unrouted count")
 
     drc_path = reports / "5_route_drc.rpt"
-    drc = len(re.findall(r"^violation type:", read(drc_path), re.M))
+    drc = len(re.findall(r"^\s*violation type:", read(drc_path), re.M))
     route_path = logs / "5_2_route.json"
     route = json.loads(read(route_path))
     if metric(route, route_path, "detailedroute__route__drc_errors") != drc:
