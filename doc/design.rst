@@ -329,7 +329,11 @@ keep the delays used in synthesis, 600 ps maximum and 50 ps minimum for both
 inputs and outputs. A unit that carries such a pin (the AXI4-Lite, job,
 result and interrupt pins of ``sop_host``, the LLR stream pins of
 ``sop_ratercv`` and ``i_rst_n`` of every unit) uses the same figures. The
-reset is synchronous, so layout times it as a data input.
+reset is synchronous, so layout times it as a data input. In a unit run every
+pin delay is taken from the clock edge at one flop of the unit rather than at
+its clock pin, because the flops at the other end of the pin sit on branches
+of the same balanced clock tree. Timed from the clock pin, every input would
+need hold buffers as long as the insertion delay of the unit's own tree.
 
 A signal between two units is cut at a point S of the cycle. The driving unit
 must deliver it by S, so it sees an output delay of 3,125 ps - S, and the

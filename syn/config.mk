@@ -36,4 +36,9 @@ ifeq ($(DESIGN_NAME),sop_select)
   export CORE_UTILIZATION = 35
 endif
 
+# the survivor-history macro is taller than the core at the default utilization
+ifeq ($(DESIGN_NAME),sop_pathmem)
+  export CORE_UTILIZATION = 35
+endif
+
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl

@@ -5,7 +5,7 @@ set clock_period 3125
 set chip_max 600
 set chip_min 50
 
-# pins between units, cut at one point of the cycle
+# pins between units, cut at a point of the cycle that is the receiver's input delay
 set unit_split 1500
 set unit_min 50
 set unit_splits {
@@ -58,9 +58,9 @@ if {$top_name eq "sop_top"} {
 } else {
   set chip_pins [get_ports -quiet {i_rst_n i_axil_* o_axil_* i_job_* o_job_* i_res_* o_res_* o_irq i_llr_* o_llr_*}]
 
-  # a unit is placed with its own clock tree, and the flops at the other end of its pins
-  # sit on branches of the same balanced tree. so its pins are timed from the clock at one
-  # of its flops, not from the clock pin, to avoid hold buffers against an ideal edge.
+  # time the pins from the clock at one flop of the unit, because the flops at the other
+  # end sit on the same balanced tree. timed from the clock pin, every input would need
+  # hold buffers as long as the insertion delay of the unit's own tree.
   set clock_pin_names {}
   foreach clock_pin [all_registers -edge_triggered -clock_pins] {
     lappend clock_pin_names [get_full_name $clock_pin]

@@ -80,8 +80,23 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
+| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) |
 | `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
+
+## Physical design
+
+The full design is above 40,000 standard cells, so layout is done unit by
+unit. `make pnr` runs the stock OpenROAD flow on ASAP7 for each of sop_scu,
+sop_select, sop_crc, sop_pathmem, sop_ratercv, sop_pattern and sop_host as the
+top of its own run, from the `syn/config.mk` and `syn/constraint.sdc` that
+`make synth` uses, and `UNIT=<unit>` runs one of them. The delays at the pins
+between units are given in `doc/design.rst` (layout constraints). Each run
+must route every net without a DRC violation and meet setup and hold at
+3,125 ps at both corners. `syn/pnr_report.py` prints the figures below from
+the flow's reports.
+
+PNR_TABLE
 
 ## Reference packages
 
