@@ -339,10 +339,12 @@ A signal between two units is cut at a point S of the cycle. The driving unit
 must deliver it by S, so it sees an output delay of 3,125 ps - S, and the
 receiving unit sees an input delay of S. S lies near the middle of the slack
 that the signal had with both units synthesized alone at the WC corner, and a
-signal with several receivers takes the point of its tightest receiver. For
-hold, every receiving unit assumes that its inputs change no earlier than
-50 ps after the clock edge (a minimum input delay of 50 ps), and every driving
-unit is held to that by a minimum output delay of -50 ps.
+signal with several receivers takes the point of its tightest receiver.
+``leaf_type_pop`` is later, because it follows ``surv_valid`` through logic of
+``sop_scu`` in the same cycle. For hold, every receiving unit assumes that its
+inputs change no earlier than 50 ps after the clock edge (a minimum input
+delay of 50 ps), and every driving unit is held to that by a minimum output
+delay of -50 ps.
 
 ======================================== =============== ============================================ ====== =================
 Signal                                   Driver          Receivers                                    S (ps) Output delay (ps)
@@ -357,5 +359,6 @@ Signal                                   Driver          Receivers              
 ``metric``, ``order``                    ``sop_select``  ``sop_crc``                                  1,100  2,025
 ``early_stop``                           ``sop_crc``     ``sop_scu``                                  1,100  2,025
 ``surv_parent``, ``surv_bit``            ``sop_select``  ``sop_scu``, ``sop_pathmem``, ``sop_crc``    2,000  1,125
+``leaf_type_pop``                        ``sop_scu``     ``sop_pattern``                              2,000  1,125
 every other signal between units                                                                      1,500  1,625
 ======================================== =============== ============================================ ====== =================

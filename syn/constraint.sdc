@@ -39,6 +39,8 @@ set unit_splits {
   sop_crc/i_order 1100
   sop_crc/o_early_stop 1100
   sop_scu/i_abort 1100
+  sop_scu/o_leaf_type_pop 2000
+  sop_pattern/i_leaf_type_pop 2000
   sop_select/o_surv_parent 2000
   sop_select/o_surv_bit 2000
   sop_scu/i_surv_bit 2000
