@@ -36,9 +36,12 @@ ifeq ($(DESIGN_NAME),sop_select)
   export CORE_UTILIZATION = 35
 endif
 
-# the survivor-history macro is taller than the core at the default utilization
+# the survivor-history macro is taller than the core at the default utilization.
+# the hold margin covers the flop-to-macro paths, which extraction after routing
+# left 1 ps short at the BC corner without it
 ifeq ($(DESIGN_NAME),sop_pathmem)
   export CORE_UTILIZATION = 35
+  export HOLD_SLACK_MARGIN = 20
 endif
 
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
