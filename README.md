@@ -96,7 +96,16 @@ must route every net without a DRC violation and meet setup and hold at
 3,125 ps at both corners. `syn/pnr_report.py` prints the figures below from
 the flow's reports.
 
-PNR_TABLE
+| unit | standard cells | macros | core area (µm²) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | unrouted nets | DRC violations | run time, peak memory |
+|---|---|---|---|---|---|---|---|---|
+| sop_crc | 3,756 | 0 | 1,055 | +499 / +65 | +847 / +8 | 0 | 0 | 18 min, 1.9 GB |
+| sop_ratercv | 4,336 | 4 | 3,221 | +595 / +62 | +798 / +6 | 0 | 0 | 17 min, 2.6 GB |
+| sop_select | 8,823 | 0 | 2,925 | +192 / +66 | +1,008 / +11 | 0 | 0 | 23 min, 3.3 GB |
+
+Every figure above is from `make pnr` (two cores a unit), and the targets are
+no negative slack, no unrouted net and no DRC violation. Standard cells
+exclude tap and fill cells. The layouts of sop_scu, sop_pattern, sop_pathmem
+and sop_host on the current RTL have not finished (see the known issues).
 
 ## Reference packages
 
@@ -134,8 +143,12 @@ decoded candidate by the testbench.
   the target of under 55,000, after two attempts (81,000 at the first). The
   largest items are the 64 f/g elements (11,880 cells), the LLR crossbar
   (9,619) and the selection network (7,633).
-- `make pnr` (layout at both corners, netlist simulation from X) has not been
-  built or run.
+- Netlist simulation from X has not been built or run.
+- `make pnr` has passed for sop_crc, sop_ratercv and sop_select only. The
+  layouts of sop_scu, sop_pattern, sop_pathmem and sop_host on the current RTL
+  have not finished. On earlier RTL, sop_host passed and sop_pathmem missed
+  hold at the BC corner by 1 ps on a flop-to-macro path of the payload-index
+  store, which a hold margin in `syn/config.mk` now covers.
 - The accuracy figures come from 1,500 frames per SNR point and a
   straight-line fit, so their spread is a few hundredths of a dB. They hold
   for the testbench demapper, which scales a noiseless QPSK soft bit to 3. A
