@@ -36,11 +36,14 @@ ifeq ($(DESIGN_NAME),sop_select)
   export CORE_UTILIZATION = 35
 endif
 
-# the survivor-history macro is taller than the core at the default utilization.
-# the hold margin covers the flop-to-macro paths, which extraction after routing
-# left 1 ps short at the BC corner without it
+# the survivor-history macro is taller than the core at the default utilization
 ifeq ($(DESIGN_NAME),sop_pathmem)
   export CORE_UTILIZATION = 35
+endif
+
+# extraction after routing left flop-to-macro hold paths of these units up to 1 ps
+# short at the BC corner, so their hold is repaired with a margin
+ifneq ($(filter $(DESIGN_NAME),sop_pathmem sop_pattern),)
   export HOLD_SLACK_MARGIN = 20
 endif
 

@@ -104,8 +104,8 @@ the flow's reports.
 
 Every figure above is from `make pnr` (two cores a unit), and the targets are
 no negative slack, no unrouted net and no DRC violation. Standard cells
-exclude tap and fill cells. The layouts of sop_scu, sop_pattern, sop_pathmem
-and sop_host on the current RTL have not finished (see the known issues).
+exclude tap and fill cells. The other units have not passed yet (see the known
+issues).
 
 ## Reference packages
 
@@ -146,9 +146,10 @@ decoded candidate by the testbench.
 - Netlist simulation from X has not been built or run.
 - `make pnr` has passed for sop_crc, sop_ratercv and sop_select only. The
   layouts of sop_scu, sop_pattern, sop_pathmem and sop_host on the current RTL
-  have not finished. On earlier RTL, sop_host passed and sop_pathmem missed
-  hold at the BC corner by 1 ps on a flop-to-macro path of the payload-index
-  store, which a hold margin in `syn/config.mk` now covers.
+  have not finished. sop_pattern (-0.5 ps, flop to the pi(k) table macro) and,
+  on earlier RTL, sop_pathmem (-0.9 ps, flop to the payload-index macro)
+  missed hold at the BC corner after extraction, and both are being run again
+  with the hold margin of `syn/config.mk`. On earlier RTL, sop_host passed.
 - The accuracy figures come from 1,500 frames per SNR point and a
   straight-line fit, so their spread is a few hundredths of a dB. They hold
   for the testbench demapper, which scales a noiseless QPSK soft bit to 3. A
