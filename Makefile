@@ -7,7 +7,11 @@ RTL_LIST := rtl/sop_top.f
 # rtl/sop_tables_pkg.sv is written by scripts/gen_tables.py, so its layout is left as generated
 FORMAT_FILES := $(filter-out rtl/sop_tables_pkg.sv,$(wildcard rtl/*.sv)) $(sort $(shell find dv -name '*.sv'))
 
-.PHONY: all lint test elab formal coverage mutants synth gls accuracy tables clean
+# layout runs one unit at a time, UNIT=sop_scu for one of them
+UNITS := sop_scu sop_select sop_crc sop_pathmem sop_ratercv sop_pattern sop_host
+UNIT ?= $(UNITS)
+
+.PHONY: all lint test elab formal coverage mutants synth gls pnr accuracy tables clean
 
 all: lint elab test
 
@@ -44,6 +48,9 @@ synth:
 
 gls:
 	bash scripts/run_gls.sh $(BUILD)
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
 accuracy:
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432

@@ -420,8 +420,7 @@ add up to 53,500 against the requirement of under 55,000. ``make synth``
 prints the count of every unit beside its budget. The measured column is from
 ``make synth`` on the RTL of this manual.
 
-=============== ====== ========
-Unit            Budget Measured
+=============== ====== =Unit            Budget Measured
 =============== ====== ========
 ``sop_scu``     19,500 17,156
 ``sop_select``   9,800 8,950
@@ -433,3 +432,47 @@ Unit            Budget Measured
 ``sop_top``        200 180
 total           53,500 47,818
 =============== ====== ========
+=======
+
+Layout constraints
+------------------
+
+Layout runs on one unit at a time, each unit being the top of its own run, at
+a clock period of 3,125 ps at the WC and BC corners. The pins of ``sop_top``
+keep the delays used in synthesis, 600 ps maximum and 50 ps minimum for both
+inputs and outputs. A unit that carries such a pin (the AXI4-Lite, job,
+result and interrupt pins of ``sop_host``, the LLR stream pins of
+``sop_ratercv`` and ``i_rst_n`` of every unit) uses the same figures. The
+reset is synchronous, so layout times it as a data input. In a unit run every
+pin delay is taken from the clock edge at one flop of the unit rather than at
+its clock pin, because the flops at the other end of the pin sit on branches
+of the same balanced clock tree. Timed from the clock pin, every input would
+need hold buffers as long as the insertion delay of the unit's own tree.
+
+A signal between two units is cut at a point S of the cycle. The driving unit
+must deliver it by S, so it sees an output delay of 3,125 ps - S, and the
+receiving unit sees an input delay of S. S lies near the middle of the slack
+that the signal had with both units synthesized alone at the WC corner, and a
+signal with several receivers takes the point of its tightest receiver.
+``leaf_type_pop`` is later, because it follows ``surv_valid`` through logic of
+``sop_scu`` in the same cycle. For hold, every receiving unit assumes that its
+inputs change no earlier than 50 ps after the clock edge (a minimum input
+delay of 50 ps), and every driving unit is held to that by a minimum output
+delay of -50 ps.
+
+======================================== =============== ============================================ ====== =================
+Signal                                   Driver          Receivers                                    S (ps) Output delay (ps)
+======================================== =============== ============================================ ====== =================
+``leaf_llr``                             ``sop_scu``     ``sop_select``, ``sop_crc``                  800    2,325
+``row_ptr``                              ``sop_pathmem`` ``sop_scu``                                  800    2,325
+``chan_rd_data_lo``, ``chan_rd_data_hi`` ``sop_ratercv`` ``sop_scu``                                  1,100  2,025
+``leaf_type_valid``                      ``sop_pattern`` ``sop_scu``                                  1,100  2,025
+``dec_job``                              ``sop_host``    ``sop_scu``, ``sop_pathmem``, ``sop_crc``    1,100  2,025
+``leaf_type``                            ``sop_scu``     ``sop_pathmem``, ``sop_select``, ``sop_crc`` 1,100  2,025
+``surv_valid``                           ``sop_select``  ``sop_scu``, ``sop_pathmem``, ``sop_crc``    1,100  2,025
+``metric``, ``order``                    ``sop_select``  ``sop_crc``                                  1,100  2,025
+``early_stop``                           ``sop_crc``     ``sop_scu``                                  1,100  2,025
+``surv_parent``, ``surv_bit``            ``sop_select``  ``sop_scu``, ``sop_pathmem``, ``sop_crc``    2,000  1,125
+``leaf_type_pop``                        ``sop_scu``     ``sop_pattern``                              2,000  1,125
+every other signal between units                                                                      1,500  1,625
+======================================== =============== ============================================ ====== =================

@@ -30,3 +30,21 @@ export PLACE_DENSITY = 0.60
 
 # the constant tables are read as ROMs of up to 6,144 bits, which become logic, not flops
 export SYNTH_MEMORY_MAX_BITS = 8192
+
+# the selection network routes densely
+ifeq ($(DESIGN_NAME),sop_select)
+  export CORE_UTILIZATION = 35
+endif
+
+# the survivor-history macro is taller than the core at the default utilization
+ifeq ($(DESIGN_NAME),sop_pathmem)
+  export CORE_UTILIZATION = 35
+endif
+
+# extraction after routing left flop-to-macro hold paths of these units up to 1 ps
+# short at the BC corner, so their hold is repaired with a margin
+ifneq ($(filter $(DESIGN_NAME),sop_pathmem sop_pattern),)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
+export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl

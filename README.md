@@ -82,8 +82,34 @@ OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
 | `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI |
+| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) |
 | `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
+
+## Physical design
+
+The full design is above 40,000 standard cells, so layout is done unit by
+unit. `make pnr` runs the stock OpenROAD flow on ASAP7 for each of sop_scu,
+sop_select, sop_crc, sop_pathmem, sop_ratercv, sop_pattern and sop_host as the
+top of its own run, from the `syn/config.mk` and `syn/constraint.sdc` that
+`make synth` uses, and `UNIT=<unit>` runs one of them. The delays at the pins
+between units are given in `doc/design.rst` (layout constraints). Each run
+must route every net without a DRC violation and meet setup and hold at
+3,125 ps at both corners. `syn/pnr_report.py` prints the figures below from
+the flow's reports.
+
+| unit | standard cells | macros | core area (µm²) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | unrouted nets | DRC violations | run time, peak memory |
+|---|---|---|---|---|---|---|---|---|
+| sop_crc | 3,756 | 0 | 1,055 | +499 / +65 | +847 / +8 | 0 | 0 | 18 min, 1.9 GB |
+| sop_ratercv | 4,336 | 4 | 3,221 | +595 / +62 | +798 / +6 | 0 | 0 | 17 min, 2.6 GB |
+| sop_select | 8,823 | 0 | 2,925 | +192 / +66 | +1,008 / +11 | 0 | 0 | 23 min, 3.3 GB |
+
+The figures come from runs of the flow command of `syn/run_pnr.sh`, started
+unit by unit with two cores each, and are printed by `syn/pnr_report.py`.
+`make pnr` itself has not been run end to end over all units. The targets are
+no negative slack, no unrouted net and no DRC violation. Standard cells
+exclude tap and fill cells. The other units have not passed yet (see the known
+issues).
 
 ## Reference packages
 
@@ -118,8 +144,12 @@ decoded candidate by the testbench.
 
 ## Known issues
 
-- `make pnr` (layout at both corners, netlist simulation from X) has not been
-  built or run.
+- `make pnr` has passed for sop_crc, sop_ratercv and sop_select only. The
+  layouts of sop_scu, sop_pattern, sop_pathmem and sop_host on the current RTL
+  have not finished. sop_pattern (-0.5 ps, flop to the pi(k) table macro) and,
+  on earlier RTL, sop_pathmem (-0.9 ps, flop to the payload-index macro)
+  missed hold at the BC corner after extraction, and both are being run again
+  with the hold margin of `syn/config.mk`. On earlier RTL, sop_host passed.
 - The accuracy figures come from 1,500 frames per SNR point and a
   straight-line fit, so their spread is a few hundredths of a dB. They hold
   for the testbench demapper, which scales a noiseless QPSK soft bit to 3. A
