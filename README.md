@@ -104,6 +104,7 @@ the flow's reports.
 | sop_ratercv | 4,336 | 4 | 3,221 | +595 / +62 | +798 / +6 | 0 | 0 | 17 min, 2.6 GB |
 | sop_select | 8,823 | 0 | 2,925 | +192 / +66 | +1,008 / +11 | 0 | 0 | 23 min, 3.3 GB |
 | sop_host | 5,441 | 1 | 2,312 | +743 / +42 | +826 / +3 | 0 | 0 | 20 min, 2.5 GB |
+| sop_pathmem | 4,149 | 2 | 2,690 | +490 / +39 | +695 / +17 | 0 | 0 | 22 min, 2.3 GB |
 
 The figures come from runs of the flow command of `syn/run_pnr.sh`, started
 unit by unit with two cores each, and are printed by `syn/pnr_report.py`.
@@ -145,12 +146,12 @@ decoded candidate by the testbench.
 
 ## Known issues
 
-- Layout has passed for sop_crc, sop_ratercv, sop_select and sop_host only,
-  so release 1.0 is not stated. The layout of sop_scu has not finished (after
-  global route it had +134 ps setup and +3.6 ps hold slack). sop_pattern
-  (-0.5 ps, flop to the pi(k) table macro) and, on earlier RTL, sop_pathmem
-  (-0.9 ps, flop to the payload-index macro) missed hold at the BC corner
-  after extraction. Their runs with the hold margin of `syn/config.mk` have
+- Layout has passed for sop_crc, sop_ratercv, sop_select, sop_host and
+  sop_pathmem only, so release 1.0 is not stated. The layout of sop_scu has
+  not finished (after global route it had +134 ps setup and +3.6 ps hold
+  slack). sop_pattern missed hold at the BC corner by 0.5 ps after extraction,
+  on a flop-to-macro path into the pi(k) table. Its run with the hold margin
+  of `syn/config.mk`, which cleared the same kind of miss in sop_pathmem, has
   not finished.
 - The accuracy figures come from 1,500 frames per SNR point and a
   straight-line fit, so their spread is a few hundredths of a dB. They hold
