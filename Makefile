@@ -2,23 +2,36 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= 4
 
-RTL_LIST := rtl/sop_top.f
+# every target runs each block named here, BLOCK=polar or BLOCK=ldpc for one of them
+BLOCK ?= polar ldpc
 
-# rtl/sop_tables_pkg.sv is written by scripts/gen_tables.py, so its layout is left as generated
-FORMAT_FILES := $(filter-out rtl/sop_tables_pkg.sv,$(wildcard rtl/*.sv)) $(sort $(shell find dv -name '*.sv'))
+RTL_LIST := rtl/sop_top.f
+LDPC_LIST := rtl/ldpc/sop_ldpc_top.f
+
+# the table packages are written by scripts/gen_tables.py and scripts/gen_ldpc_tables.py,
+# so their layout is left as generated
+FORMAT_FILES := $(filter-out rtl/sop_tables_pkg.sv,$(wildcard rtl/*.sv)) $(sort $(shell find dv -name '*.sv' -not -path 'dv/ldpc/*'))
+LDPC_FORMAT_FILES := $(filter-out rtl/ldpc/sop_ldpc_tables_pkg.sv,$(wildcard rtl/ldpc/*.sv)) $(sort $(shell find dv/ldpc -name '*.sv'))
 
 # layout runs one unit at a time, UNIT=sop_scu for one of them
 UNITS := sop_scu sop_select sop_crc sop_pathmem sop_ratercv sop_pattern sop_host
 UNIT ?= $(UNITS)
 
-.PHONY: all lint test elab formal coverage mutants synth gls pnr accuracy tables clean
+TARGETS := lint elab test formal coverage mutants synth gls pnr accuracy tables
+
+.PHONY: all clean $(TARGETS) $(foreach target,$(TARGETS),$(target)-polar $(target)-ldpc)
 
 all: lint elab test
 
-tables:
+$(foreach target,$(TARGETS),$(eval $(target): $(addprefix $(target)-,$(BLOCK))))
+
+tables-polar:
 	$(PYTHON) scripts/gen_tables.py rtl/sop_tables_pkg.sv
 
-lint:
+tables-ldpc:
+	$(PYTHON) scripts/gen_ldpc_tables.py rtl/ldpc/sop_ldpc_tables_pkg.sv
+
+lint-polar:
 	verilator --lint-only -Wall --top-module sop_top -f $(RTL_LIST)
 	slang --top sop_top -f $(RTL_LIST)
 	slang --top sop_top -DSYNTHESIS -DSOP_ASAP7_MACROS syn/asap7_macros.sv -f $(RTL_LIST)
@@ -28,31 +41,59 @@ lint:
 	done; \
 	exit $$status
 
-elab:
+lint-ldpc:
+	verilator --lint-only -Wall --top-module sop_ldpc_top -f $(LDPC_LIST)
+	verilator --lint-only -Wall --top-module sop_ldpc_top +define+SOP_LDPC_LANES=64 -f $(LDPC_LIST)
+	slang --top sop_ldpc_top -f $(LDPC_LIST)
+	slang --top sop_ldpc_top -DSYNTHESIS -DSOP_ASAP7_MACROS syn/asap7_macros.sv -f $(LDPC_LIST)
+	@status=0; \
+	for file in $(LDPC_FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; \
+	exit $$status
+
+elab-polar:
 	bash scripts/elab.sh $(BUILD)
 
-test:
+elab-ldpc:
+	bash scripts/elab.sh $(BUILD)/ldpc ldpc
+
+test-polar:
 	bash scripts/run_tests.sh $(BUILD)
 
-formal:
+test-ldpc:
+	bash scripts/run_tests.sh $(BUILD)/ldpc dv/ldpc/tests.list $(JOBS)
+
+formal-polar:
 	bash scripts/run_formal.sh $(BUILD)
 
-coverage:
+coverage-polar:
 	bash scripts/run_coverage.sh $(BUILD)
 
-mutants:
+mutants-polar:
 	bash scripts/run_mutants.sh $(BUILD)
 
-synth:
+synth-polar:
 	bash syn/run_synth.sh $(BUILD)
 
-gls:
+synth-ldpc:
+	bash syn/run_synth.sh $(BUILD)/ldpc ldpc
+
+gls-polar:
 	bash scripts/run_gls.sh $(BUILD)
 
-pnr:
+pnr-polar:
 	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
-accuracy:
+# LDPC decoder targets that are not built yet fail, so that a default run never passes without them
+formal-ldpc coverage-ldpc mutants-ldpc gls-ldpc pnr-ldpc:
+	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
+	@exit 1
+
+accuracy-ldpc:
+	$(PYTHON) dv/ldpc/model/accuracy.py --processes $(JOBS)
+
+accuracy-polar:
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 140,1728
 

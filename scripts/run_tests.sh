@@ -1,27 +1,48 @@
 #!/usr/bin/env bash
-# runs every entry of dv/tests.list; entries named in dv/known_failures.txt may fail without failing the run
+# usage: scripts/run_tests.sh <build-dir> [test list] [parallel entries]
+# entries named in known_failures.txt beside the list may fail without failing the run
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
+list=${2:-dv/tests.list}
+jobs=${3:-1}
+known_list="$(dirname "$list")/known_failures.txt"
 mkdir -p "$build/logs"
 export SOP_BUILD=$build
+
+names=()
+while IFS='|' read -r name command; do
+  name=$(echo "$name" | xargs)
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  names+=("$name")
+  log="$build/logs/$name.log"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n
+  done
+  (
+    start=$SECONDS
+    if bash -c "$command" </dev/null >"$log" 2>&1; then
+      echo pass >"$log.status"
+    else
+      echo FAIL >"$log.status"
+    fi
+    echo $((SECONDS - start)) >>"$log.status"
+  ) &
+  ((jobs > 1)) || wait
+done < "$list"
+wait
 
 passed=0
 failed=0
 known=0
 failures=()
-while IFS='|' read -r name command; do
-  name=$(echo "$name" | xargs)
-  [[ -z "$name" || "$name" == \#* ]] && continue
+for name in "${names[@]}"; do
   log="$build/logs/$name.log"
-  start=$SECONDS
-  if bash -c "$command" </dev/null >"$log" 2>&1; then
-    status=pass
-  else
-    status=FAIL
-  fi
+  status=$(sed -n 1p "$log.status" 2>/dev/null)
+  seconds=$(sed -n 2p "$log.status" 2>/dev/null)
+  [[ -n "$status" ]] || status=FAIL
   summary=$(grep -E '^[A-Za-z_]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   figures=$(grep -E '^(latency: [0-9]+ cycles|throughput: [0-9]+ cycles for)' "$log" | tr '\n' ' ')
-  if [[ $status == FAIL ]] && grep -qx "$name" dv/known_failures.txt 2>/dev/null; then
+  if [[ $status == FAIL ]] && grep -qx "$name" "$known_list" 2>/dev/null; then
     status="known issue"
     known=$((known + 1))
   elif [[ $status == FAIL ]]; then
@@ -30,8 +51,8 @@ while IFS='|' read -r name command; do
   else
     passed=$((passed + 1))
   fi
-  printf '%-28s %-12s %4ds  %s %s\n' "$name" "$status" $((SECONDS - start)) "$summary" "$figures"
-done < dv/tests.list
+  printf '%-28s %-12s %4ss  %s %s\n' "$name" "$status" "${seconds:-?}" "$summary" "$figures"
+done
 
 if ((${#failures[@]})); then
   for name in "${failures[@]}"; do

@@ -317,7 +317,7 @@ Simultaneous requests
 =============================================== ===============================
 Requests in one cycle                           Outcome
 =============================================== ===============================
-read and write of one register                   the read returns the value
+read and write of one register                  the read returns the value
                                                 before the write
 W1C write and a hardware set of one IRQ_STATUS  the bit stays set
 bit

@@ -1,0 +1,200 @@
+Soursop-SCL LDPC decoder microarchitecture
+==========================================
+
+The LDPC decoder runs one code block (CB) at a time through its decoder and
+overlaps the rate recovery of the next CB with it. A CB passes a combine
+stage, in which ``sop_ldpc_ratercv`` turns its soft bits into HARQ word
+requests and ``sop_ldpc_harq`` adds them into the CB's region, and an APP
+stage, in which ``sop_ldpc_harq`` loads the region into the APP memory of
+``sop_ldpc_core``, the core decodes layer by layer with ``sop_ldpc_graph``,
+``sop_ldpc_shift`` and ``sop_ldpc_lanes``, and the information columns are read
+out into ``sop_ldpc_output``. The output unit holds two result buffers, so a
+result drains while the next CB decodes. Shared widths and types are in
+``sop_ldpc_pkg``. The base graphs, the lifting sizes and the CRC polynomials
+taken from py3gpp are in ``sop_ldpc_tables_pkg``, which
+``scripts/gen_ldpc_tables.py`` writes.
+
+Units
+-----
+
+==================== =========================================================
+Unit                 Contents
+==================== =========================================================
+``sop_ldpc_host``    AXI4-Lite registers, descriptor queue, descriptor check,
+                     per-CB setup, stage sequencer, region-overlap check,
+                     result order and formatter, interrupt, counters
+``sop_ldpc_ratercv`` LLR stream port, transposition buffer, row runs in
+                     circular-buffer order, HARQ word requests
+``sop_ldpc_harq``    HARQ buffer banks, read-modify-write combining with
+                     forwarding, first-touch bits, zero fill, loader
+``sop_ldpc_graph``   base-graph ROM, shift value modulo Z, edge sequence
+``sop_ldpc_shift``   cyclic shift of Z values within LANES lanes
+``sop_ldpc_lanes``   LANES check-node lanes, V2C FIFO, C2V record memory,
+                     edge sign memory, parity check per layer
+``sop_ldpc_core``    APP memory, rotation table, scoreboard, layer slots,
+                     iteration count, stop rule, readout
+``sop_ldpc_output``  packing, CRC check, two output buffers
+==================== =========================================================
+
+``LANES`` comes from the define ``SOP_LDPC_LANES`` (384 in the shipped build)
+and must be a multiple of 32. A build with fewer lanes accepts Z up to LANES
+and serves the reduced-size tests.
+
+Stages
+------
+
+The host checks one descriptor at a time and computes its derived values with
+one shared shift-and-subtract unit, while the CB ahead of it combines. The
+values are k0, the fillers below k0, the row length E/QM, the beat count, the
+start position of every interleaver row, each start split into a column and
+a lane, the region size and the loaded and read-out column counts.
+
+The combine stage holds one CB. It enters when the stage is free and its
+region does not overlap the region of a CB whose load has started and not
+finished. The host hands ``sop_ldpc_ratercv`` one job per packet (a drop job
+for a rejected descriptor with a packet) and pulses ``comb_start`` to
+``sop_ldpc_harq`` for a CB that writes its region. The stage is done when the
+rate recovery has taken the packet's TLAST and, for a CB that writes, when the
+HARQ unit has written its last request and its zero fill. A rejected CB or a
+length error leaves the stage as a result-only token. A good CB waits in the
+stage until the APP stage is free.
+
+The APP stage runs load, decode and readout back to back. The loader writes
+the APP memory one 32-lane group a cycle. The core then decodes until the stop
+rule or the iteration limit, and reads the information columns out through the
+shifter into the output unit. The stage is free again when the last column has
+been taken.
+
+Results leave in the order in which CBs leave the combine stage, which is the
+descriptor order. The formatter takes decoded results from the output unit
+and places result-only tokens between them.
+
+Rate recovery and the HARQ buffer
+---------------------------------
+
+``sop_ldpc_ratercv`` collects blocks of 32 symbols in a double-buffered
+transposition buffer and emits, per block, the run of row 0, then row 1 and
+so on. A run covers up to 32 consecutive e-indices, so up to 32 consecutive
+circular-buffer positions that skip the filler range and wrap at NCB. Each run
+is cut into requests of one HARQ word each, with a lane mask and the values
+rotated onto their word lanes. The request carries the region-relative word
+index, and the HARQ unit adds the region base.
+
+``sop_ldpc_harq`` holds the buffer in two banks of single-port macros,
+interleaved by word address (bank = address bit 0). A request is read,
+added with saturation to [−31, 31] and written back. A request that meets its
+word still in the pipeline takes the newer value by forwarding, so the
+additions happen exactly in request order. For new data a first-touch bit per
+region word (at most 792) selects a plain write of the request lanes with
+zeros in the others, and zero fill afterwards writes the words whose bit is
+still clear. The loader has priority over combining, which has priority over
+zero fill.
+
+Decode pipeline
+---------------
+
+Storage and rotation
+~~~~~~~~~~~~~~~~~~~~
+
+The APP memory holds column c as one word of LANES 8-bit values, rotated by
+r_c, so lane i holds CB bit c·Z + (i + r_c) mod Z. The loader writes every
+column with r_c = 0, and the core clears its 68-entry rotation table at decode
+start. A read for an edge of shift s applies only the difference
+delta = (s − r_c) mod Z, after which lane i holds the value of check row i of
+the layer. The write-back needs no shifter, because the value is stored
+rotated by s and r_c takes s.
+
+Cycle by cycle
+~~~~~~~~~~~~~~
+
+One edge is issued per cycle at best. The cycles of one edge are:
+
+======= ======================================================================
+Cycle   Work
+======= ======================================================================
+I       The core takes the edge from the graph unit if its column is not
+        marked in the scoreboard, computes delta, issues the APP read, marks
+        the column and passes the edge to the lanes.
+I+1     The read data leaves the macro and enters the shifter.
+I+2     Shifter register between the two halves of the network.
+V = I+3 The shifted vector reaches the lanes: V2C, min tracking, parity and
+        the V2C FIFO push. The old V2C sign and the old record were read
+        ahead of V.
+P       Phase 2 replays the layer's edges in the same order, at the earliest
+        in the cycle after the layer's last V. The lanes pop the V2C FIFO.
+P+1     C2V_new and APP_new in the lanes.
+W = P+2 The core writes APP_new at the edge's column, sets r_c to the edge's
+        shift and clears the column's scoreboard bit.
+======= ======================================================================
+
+A column read at I of layer l can be read again by layer l+1 at W+1. When the
+last edge of layer l issues at T, the first write of layer l is at T+6 and a
+read that waits for it issues at T+7, so the read-to-visible-write loop is
+seven cycles (``LOOP_CYCLES``).
+
+Up to three layers are in flight. Each has a slot of min state in every lane,
+assigned round robin in issue order, and the core does not issue the first
+edge of a fourth layer before the oldest layer's last write. The V2C FIFO has
+64 entries and holds three layers of degree 19.
+
+Stop rule and speculation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core ANDs the parity results of every layer of an iteration and ORs the
+hard-decision flips of every write. The rule is decided after the last write
+of the iteration's last layer. Phase 1 of the next iteration has usually
+started by then. Reads do not change the APP memory, and the rotation table
+changes only at W, so an abandoned phase 1 leaves both correct. The core then
+lets the reads in flight leave the pipe, stops the graph unit and starts the
+readout. The lanes' state from abandoned reads is cleared at the next decode
+start.
+
+Readout
+~~~~~~~
+
+The core reads information columns 0 to ceil(KP/Z) − 1 through the shifter
+with delta = (0 − r_c) mod Z, so lane i holds CB bit c·Z + i, and hands the
+sign bits to the output unit one column per transfer. The output unit keeps
+the first KP bits, checks the CRC with a 64-bit parallel step per packed
+word, and writes the first KP − L bits into one of its two buffers.
+
+Storage map
+-----------
+
+=================== ================================== ====== =========================
+Storage             Organization                       Ports  ASAP7 macros (LANES=384)
+=================== ================================== ====== =========================
+APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128x64
+                    write enables
+V2C FIFO            64 x LANES x 8 bits                1R1W   48 fakeregfile_64x64
+C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    24 fakeram7_64x256
+edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
+HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
+output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
+transposition       one block of symbols per row,      1R1W   register-file macros
+                    double-buffered
+base-graph ROM,     constants and flops                       none
+rotation table,
+scoreboard,
+first-touch bits
+=================== ================================== ====== =========================
+
+Every RAM is instantiated through ``sop_ram_1r1w`` or ``sop_ram_1rw``. For
+sizes that no single macro covers, the wrappers tile one macro kind in columns
+of its width and rows of its depth and pick the row with the top address
+bits, registering the read row for the output select.
+
+Deviations from the plan
+------------------------
+
+- The filler positions of the circular buffer are [max(KP − 2Z, 0), K − 2Z).
+  The plan wrote K' − 2Z for the start, which is negative when a CB's fillers
+  reach into the punctured columns. The loader writes +127 for filler bits in
+  columns 0 and 1 too.
+- NCB must exceed K − 2Z, so every filler position lies below NCB and F' of the
+  plan equals F.
+- The rotation table is written when a column is written back, not when it is
+  read. This lets phase 1 of the next iteration start before the stop rule is
+  decided, and an abandoned phase 1 leaves nothing to undo.
+- A fail result carries the hard decisions as its payload, so the RTL and the
+  model are compared on the payload of every decoded CB.
