@@ -1,9 +1,16 @@
+# SOP_BLOCK=ldpc selects the LDPC decoder, otherwise the polar decoder is built
+ifeq ($(SOP_BLOCK),ldpc)
+export DESIGN_NAME = sop_ldpc_top
+export DESIGN_NICKNAME = soursop_ldpc
+export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/rtl/ldpc/sop_ldpc_top.f)
+else
 export DESIGN_NAME = sop_top
 export DESIGN_NICKNAME = soursop
+export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/rtl/sop_top.f)
+endif
 export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(SOP_ROOT)/rtl/#p' $(SOP_ROOT)/rtl/sop_top.f)
 export VERILOG_DEFINES = -DSOP_ASAP7_MACROS
 export SDC_FILE = $(SOP_ROOT)/syn/constraint.sdc
 
@@ -16,12 +23,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
+ifeq ($(SOP_BLOCK),ldpc)
+SOP_MACROS = fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_2048x39 fakeram_256x64
+else
+SOP_MACROS = fakeregfile_64x64 fakeram7_256x32 fakeram_512x8
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(SOP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SOP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -30,6 +38,11 @@ export PLACE_DENSITY = 0.60
 
 # the constant tables are read as ROMs of up to 6,144 bits, which become logic, not flops
 export SYNTH_MEMORY_MAX_BITS = 8192
+
+# the base-graph ROM holds the shift values of eight set indices, about 23,000 bits for base graph 1
+ifeq ($(SOP_BLOCK),ldpc)
+  export SYNTH_MEMORY_MAX_BITS = 32768
+endif
 
 # the selection network routes densely
 ifeq ($(DESIGN_NAME),sop_select)

@@ -53,7 +53,7 @@ set unit_splits {
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 set top_name [current_design]
-if {$top_name eq "sop_top"} {
+if {$top_name in {sop_top sop_ldpc_top}} {
   set chip_pins [delete_from_list [all_inputs] [get_ports i_clk]]
   set chip_pins [concat $chip_pins [all_outputs]]
   set reference {}
