@@ -91,7 +91,7 @@ formal-ldpc coverage-ldpc mutants-ldpc gls-ldpc pnr-ldpc:
 	@exit 1
 
 accuracy-ldpc:
-	$(PYTHON) dv/ldpc/model/accuracy.py --processes $(JOBS)
+	$(PYTHON) dv/ldpc/model/accuracy.py --processes 3
 
 accuracy-polar:
 	cd dv/model && $(PYTHON) accuracy.py --processes $(JOBS) --frames 1500 --config 40,432

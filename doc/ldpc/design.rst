@@ -167,7 +167,7 @@ Storage             Organization                       Ports  ASAP7 macros (LANE
 APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128x64
                     write enables
 V2C FIFO            64 x LANES x 8 bits                1R1W   48 fakeregfile_64x64
-C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    24 fakeram7_64x256
+C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x256
 edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
 output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64

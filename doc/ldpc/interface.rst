@@ -233,8 +233,8 @@ The decoder is bit exact with the reference model. Its rules are:
 - For every edge of the layer, V2C = sat(APP − C2V_old), where sat
   saturates to [−127, 127].
 - For every lifted row the layer keeps min1 and min2, the smallest and
-  second smallest of min(\|V2C\|, 31) over its edges, the edge that gave
-  min1, and the sign product. Both minima start at 31. A value below min1
+  second smallest of min(\|V2C\|, 63) over its edges, the edge that gave
+  min1, and the sign product. Both minima start at 63. A value below min1
   moves min1 into min2 and takes its place, and a value equal to or above
   min1 and below min2 replaces min2, so the first of equal minima keeps
   min1. The sign bit of a value is 1 when it is negative, and the sign

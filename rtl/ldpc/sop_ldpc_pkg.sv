@@ -14,7 +14,7 @@ package sop_ldpc_pkg;
   // soft values
   parameter int LLR_W = 6;
   parameter int APP_W = 8;
-  parameter int MSG_W = 5;
+  parameter int MSG_W = 6;
   parameter int APP_MAX = 127;
   parameter int HARQ_MAX = 31;
   parameter int RECORD_W = 2 * MSG_W + 6;
