@@ -137,6 +137,35 @@ assigned round robin in issue order, and the core does not issue the first
 edge of a fourth layer before the oldest layer's last write. The V2C FIFO has
 64 entries and holds three layers of degree 19.
 
+Edge order
+~~~~~~~~~~
+
+The edges of every layer are stored in the order in which they are read and
+written back. ``scripts/gen_ldpc_tables.py`` starts from an order that puts the
+columns shared with the next layer first and those shared with the previous
+layer last, then improves it by simulated annealing over moves of one edge
+within its layer (40,000 moves per base graph, fixed seed). Each order is scored
+by the cycle model ``scripts/ldpc_schedule.py``. The model issues one edge a
+cycle in ROM order. A read of a column waits until the cycle after its write
+(W + 1). Phase 2 of a layer starts in the cycle after its last V and after the
+phase 2 of the layer before, and at most three layers are in flight. The score
+is the steady-state cycles per iteration at the full layer count, with base
+graph 1 also weighed at 5 layers. Layer 0 waits for the last decoded layer, so
+other layer counts give other figures, which the model prints.
+
+=========== ====== ===== ========== ====== =====================
+Base graph  Layers Edges Cycles per Stall  Cycles for 8
+                         iteration  cycles iterations
+=========== ====== ===== ========== ====== =====================
+1           46     316   416        100    3,337
+1           5      79    109        30     878
+2           42     197   291        94     2,336
+=========== ====== ===== ========== ====== =====================
+
+The first-cut order gave 445, 123 and 308 cycles per iteration. Cycles for 8
+iterations run from the first issue to the last write-back, without the graph
+unit's start or the stop decision.
+
 Stop rule and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
