@@ -2,9 +2,12 @@
 """Block error rate of the fixed-point model against the floating-point model.
 
 Every frame is decoded by the fixed-point model at MSG_W = 5 and 6 and by the
-floating-point model, so the three see the same noise. The SNR is Es/N0 of
+floating-point model, so the three see the same noise. The fixed-point models
+take the max-log LLRs times a scale per Qm, rounded and saturated to 6 bits,
+and the floating-point model takes them as they are. The SNR is Es/N0 of
 unit-energy symbols. The SNR at 1% block error rate comes from a straight-line
-fit of log10(BLER) over the grid points around it.
+fit of log10(BLER) over the grid points around it, and the run fails when the
+model's own MSG_W loses more than 0.25 dB at a point.
 """
 
 import argparse
@@ -40,7 +43,7 @@ GRIDS = {
 FRAMES = {"A1": 960, "A2": 2880, "A3": 960}
 CHUNKS = {"A1": 24, "A2": 96, "A3": 24}
 
-# demapper scales per Qm that did best for MSG_W = 5 in a sweep of 2 to 6, for the comparison
+# demapper scales per Qm that did best for MSG_W = 5 in sweeps from 1.5 to 8, for the comparison
 MSG_W5_SCALES = {2: 2.5, 4: 3.5, 6: 3.0, 8: 2.5}
 ITER_MAX = 8
 

@@ -251,7 +251,7 @@ def write(out, case, lanes, seed, transactions, results, checks):
         if beats:
             lines.append(f"B {beats}")
             for start in range(0, len(soft), VALUES_PER_LINE):
-                lines.append("L " + " ".join(str(int(v)) for v in soft[start : start + VALUES_PER_LINE]))
+                lines.append("L " + " ".join(map(str, soft[start : start + VALUES_PER_LINE].tolist())))
         words = " ".join(f"{word:016x}" for word in result.words())
         lines.append(f"R {result.status} {result.iterations} {result.length} {words}".rstrip())
     lines.append("S")

@@ -38,7 +38,8 @@ def modulate(bits, qm):
 def awgn(rng, symbols, snr_db):
     """Complex noise at Es/N0 = snr_db for symbols of unit average energy; returns the noise density too."""
     n0 = 10 ** (-snr_db / 10)
-    noise = rng.standard_normal(symbols.shape + (2,)) @ np.array([1, 1j])
+    normal = rng.standard_normal(symbols.shape + (2,))
+    noise = normal[..., 0] + 1j * normal[..., 1]
     return symbols + np.sqrt(n0 / 2) * noise, n0
 
 

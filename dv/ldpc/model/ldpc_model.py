@@ -9,6 +9,7 @@ from dataclasses import dataclass, replace
 from functools import lru_cache
 
 import numpy as np
+from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrDLSCHInfo import getZarray
 from py3gpp.nrLDPCEncode import _load_basegraph
 
@@ -25,12 +26,7 @@ CODE_COLS = {1: 66, 2: 50}
 LAYERS_MAX = {1: 46, 2: 42}
 K0_FACTORS = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 CRC_LENGTHS = (0, 16, 24, 24)
-CRC_POLYNOMIALS = (
-    None,
-    (16, 12, 5, 0),
-    (24, 23, 18, 17, 14, 11, 10, 7, 6, 5, 4, 3, 1, 0),
-    (24, 23, 6, 5, 1, 0),
-)
+CRC_NAMES = (None, "16", "24A", "24B")
 
 E_MAX = 131064
 HARQ_WORDS = 8192
@@ -271,10 +267,16 @@ def combine(values, soft, desc, saturate=True):
 
 def position_words(desc, positions):
     """Region word and lane of circular-buffer positions."""
-    code = derive(desc)
     column = positions // desc.z
     lane = positions % desc.z
-    return column * code.words_per_col + lane // HARQ_LANES, lane % HARQ_LANES
+    return column * derive(desc).words_per_col + lane // HARQ_LANES, lane % HARQ_LANES
+
+
+@lru_cache(maxsize=64)
+def region_layout(z, ncb):
+    """Region word and lane of every position of the region's columns."""
+    desc = Descriptor(0, 1, z, 0, 0, 2, 2, 0, ncb, 4, 1, 0, 0)
+    return position_words(desc, np.arange(-(-ncb // z) * z))
 
 
 # load and decode
@@ -373,10 +375,17 @@ def decode(app, bg, z, layers, iter_max, msg_w=MSG_W):
 
 
 @lru_cache(maxsize=None)
+def crc_polynomial(crc):
+    """Generator polynomial without its top term, as py3gpp's nrCRCEncode appends it to a single 1 bit."""
+    parity = nrCRCEncode(np.array([1]), CRC_NAMES[crc])[1:, 0]
+    return int("".join(str(int(bit)) for bit in parity), 2)
+
+
+@lru_cache(maxsize=None)
 def crc_matrix(crc, length):
     """Remainder bits of each message bit, so remainder = bits @ matrix mod 2."""
     width = CRC_LENGTHS[crc]
-    poly = sum(1 << power for power in CRC_POLYNOMIALS[crc]) & ((1 << width) - 1)
+    poly = crc_polynomial(crc)
     rows = np.zeros((length, width), dtype=np.int64)
     register = 1
     for index in range(length - 1, -1, -1):
@@ -415,20 +424,21 @@ def decode_cb(values, desc, msg_w=MSG_W):
 
 
 def payload_words(bits):
-    words = []
-    for start in range(0, len(bits), 64):
-        chunk = bits[start : start + 64]
-        words.append(int(sum(int(b) << i for i, b in enumerate(chunk))))
-    return words
+    padded = np.zeros(-(-len(bits) // 64) * 64, dtype=np.uint8)
+    padded[: len(bits)] = bits
+    return [int(word) for word in np.packbits(padded, bitorder="little").view("<u8")]
 
 
 @dataclass
 class Result:
+    """Result of a CB, with its region's HARQ words after its combine (None when it left them untouched or undefined)."""
+
     tag: int
     status: int
     iterations: int = 0
     length: int = 0
     payload: np.ndarray = None
+    region: np.ndarray = None
 
     def words(self):
         return [] if self.payload is None else payload_words(self.payload)
@@ -442,10 +452,8 @@ class Harq:
         self.defined = np.zeros(words, dtype=bool)
 
     def read_positions(self, desc):
-        code = derive(desc)
-        size = -(-desc.ncb // desc.z) * desc.z
-        word, lane = position_words(desc, np.arange(size))
-        words = desc.region + np.arange(code.region_words)
+        word, lane = region_layout(desc.z, desc.ncb)
+        words = desc.region + np.arange(derive(desc).region_words)
         return self.values[desc.region + word, lane], self.defined[words].all()
 
     def write_positions(self, desc, values, mode):
@@ -454,7 +462,7 @@ class Harq:
         if mode == MODE_NEW:
             self.values[words] = 0
             self.defined[words] = True
-        word, lane = position_words(desc, np.arange(len(values)))
+        word, lane = region_layout(desc.z, desc.ncb)
         self.values[desc.region + word, lane] = values
 
     def undefine(self, desc):
@@ -490,6 +498,10 @@ def combine_cb(harq, desc, soft, beats, lanes=384):
     return None, values
 
 
+def region_words(harq, desc):
+    return harq.values[desc.region + np.arange(derive(desc).region_words)].copy()
+
+
 def decode_key(desc):
     return (desc.bg, desc.z, desc.kp, desc.crc, desc.ncb, desc.layers, desc.iter_max)
 
@@ -509,10 +521,12 @@ def run_stream(transactions, harq=None, lanes=384, msg_w=MSG_W, batch=32):
     """
     harq = harq or Harq()
     results = []
+    regions = []
     pending = {}
     for index, (desc, soft, beats) in enumerate(transactions):
         result, values = combine_cb(harq, desc, soft, beats, lanes)
         results.append(result)
+        regions.append(None if result else region_words(harq, desc))
         if result is None:
             pending.setdefault(decode_key(desc), []).append((index, desc, values))
 
@@ -523,5 +537,5 @@ def run_stream(transactions, harq=None, lanes=384, msg_w=MSG_W, batch=32):
             status, iterations, payload = decode_cb(values, chunk[0][1], msg_w)
             for row, (index, desc, _) in enumerate(chunk):
                 length = desc.kp - CRC_LENGTHS[desc.crc]
-                results[index] = Result(desc.tag, int(status[row]), int(iterations[row]), length, payload[row])
+                results[index] = Result(desc.tag, int(status[row]), int(iterations[row]), length, payload[row], regions[index])
     return results, harq

@@ -335,6 +335,8 @@ def test_stream_errors_keep_order_and_harq():
     assert [r.status for r in results] == [0, 2, 2, 3, 3, 0]
     assert results[1].iterations == 0 and results[1].length == 0 and results[3].words() == []
     assert np.array_equal(results[5].payload, payload)
+    assert results[3].region is None and results[1].region is None
+    assert np.array_equal(results[5].region, harq.values[20 : 20 + model.derive(desc).region_words])
     assert harq.defined[20 : 20 + model.derive(desc).region_words].all()
     # a combine into a region left undefined by a length error is refused
     with pytest.raises(ValueError):
