@@ -70,6 +70,8 @@ def parse(path):
         if kind == "repeat":
             stack.append((int(rest[0]), []))
         elif kind == "end":
+            if len(stack) == 1:
+                raise ValueError(f"{path}:{number}: end without repeat")
             times, body = stack.pop()
             stack[-1][1].extend(body * times)
         elif kind in ("cb", "sync"):
@@ -114,7 +116,7 @@ def make_descriptor(fields, tag, occurrence):
         region=int(fields.get("region", 0)) + (occurrence * step) % wrap,
         mode=MODES[fields.get("mode", "new")],
     )
-    desc.beats()
+    desc.job_beats()
     return desc
 
 

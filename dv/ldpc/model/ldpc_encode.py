@@ -5,10 +5,8 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrDLSCHInfo import getZarray
 from py3gpp.nrLDPCEncode import _encode, _gen_submat, _load_basegraph, nrLDPCEncode
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
-from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 CRC_NAMES = {1: "16", 2: "24A", 3: "24B"}
-CRC_LENGTHS = {0: 0, 1: 16, 2: 24, 3: 24}
 MODULATIONS = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 INFO_COLS = {1: 22, 2: 10}
 NOISELESS_LLR = 8
@@ -88,10 +86,6 @@ def encode_cb(payload, bg, z, kp, crc):
 def rate_match(codeword, e, rv, qm):
     """E bits of a codeword at Ncb = N, as py3gpp selects and interleaves them."""
     return nrRateMatchLDPC(np.asarray(codeword).reshape(-1, 1), e, rv, MODULATIONS[qm], 1).astype(int)
-
-
-def modulate(bits, qm):
-    return nrSymbolModulate(np.asarray(bits, dtype=int), MODULATIONS[qm])
 
 
 def noiseless_llrs(bits):

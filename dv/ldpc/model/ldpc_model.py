@@ -75,7 +75,7 @@ class Descriptor:
         values["bg2"] = self.bg - 1
         return values
 
-    def beats(self):
+    def job_beats(self):
         words = [0, 0]
         values = self.fields()
         for name, beat, lsb, width in FIELDS:
@@ -182,10 +182,6 @@ def base_graph(bg, set_index):
         cols = np.flatnonzero(matrix[row] >= 0)
         layers.append(tuple((int(c), int(matrix[row, c])) for c in cols))
     return tuple(layers)
-
-
-def layer_degrees(bg, layers):
-    return [len(edges) for edges in base_graph(bg, 0)[:layers]]
 
 
 @lru_cache(maxsize=None)
