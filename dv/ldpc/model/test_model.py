@@ -347,3 +347,12 @@ def test_result_words_and_harq_hex():
     result = model.Result(1, 0, 2, 70, np.r_[np.ones(1, dtype=int), np.zeros(63, dtype=int), [1, 0, 1, 0, 0, 0]])
     assert result.words() == [1, 5]
     assert model.Harq.word_hex([-1] + [0] * 30 + [1]) == "04" + "0" * 44 + "3f"
+
+
+def test_descriptor_job_beats():
+    desc = model.Descriptor(0xBEEF, 2, 384, 8448, 3, 8, 131064, 2, 25344, 46, 63, 0xFFFF, 1)
+    beat0, beat1 = desc.job_beats()
+    assert beat0 == 0xBEEF | 1 << 16 | 1 << 17 | 2 << 18 | 3 << 20 | 8 << 22 | 384 << 26 | 8448 << 35 | 25344 << 49
+    assert beat1 == 131064 | 46 << 17 | 63 << 23 | 0xFFFF << 32
+    with pytest.raises(ValueError):
+        desc.with_fields(layers=64).job_beats()
