@@ -114,11 +114,17 @@ module sop_ldpc_core
   // APP memory and rotation
   logic                                            app_rd_en;
   logic       [         COL_W-1:0]                 app_rd_addr;
+  logic       [         COL_W-1:0]                 app_addr_r;
   logic       [   LANES*APP_W-1:0]                 app_rd_data;
   logic                                            app_wr_en;
   logic       [         COL_W-1:0]                 app_wr_addr;
   logic       [   LANES*APP_W-1:0]                 app_wr_data;
   logic       [   LANES*APP_W-1:0]                 app_wr_mask;
+  logic                                            load_valid_r;
+  logic       [         COL_W-1:0]                 load_col_r;
+  logic                                            load_clk;
+  logic       [   GROUP_LANES-1:0][     APP_W-1:0] load_data_r;
+  logic       [        GROUPS-1:0]                 group_en_r;
   logic       [          COLS-1:0]                 rotation_en;
   logic       [           Z_W-1:0]                 rotation_data;
   logic       [          COLS-1:0][       Z_W-1:0] rotation;
@@ -160,6 +166,7 @@ module sop_ldpc_core
 
   // readout
   logic       [    INFO_COL_W-1:0]                 read_col_r;
+  logic       [    INFO_COL_W-1:0]                 read_col_nxt;
   logic       [    INFO_COL_W-1:0]                 expect_col_r;
   logic       [   READ_STAGES-1:0]                 read_pipe_r;
   logic       [   READ_STAGES-1:0][INFO_COL_W-1:0] read_col_pipe_r;
@@ -305,17 +312,53 @@ module sop_ldpc_core
   // APP memory
   assign read_issue  = (state_r == ST_READ) && (read_col_r != info_cols_r);
   assign app_rd_en   = issue || read_issue;
-  assign app_rd_addr = (state_r == ST_READ) ? COL_W'(read_col_r) : stage_r.col;
+  assign app_rd_addr = app_addr_r;
 
-  assign wb          = wb_r[1];
-  assign wb_live     = wb.valid && decoding;
-  assign app_wr_en   = wb_live || i_load_valid;
-  assign app_wr_addr = decoding ? wb.col : i_load.col;
-  assign app_wr_data = decoding ? i_lane_app : {GROUPS{i_load.data}};
+  // the read address comes from its own flop, because it drives every macro of the memory
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      app_addr_r <= '0;
+    end else if (state_nxt == ST_READ) begin
+      app_addr_r <= COL_W'(read_col_nxt);
+    end else if (stage_load) begin
+      app_addr_r <= i_edge.col;
+    end
+  end
+
+  assign wb      = wb_r[1];
+  assign wb_live = wb.valid && decoding;
+  // The loader's write is taken a cycle late, so the write mask of each group comes
+  // from a flop. Every mask bit drives a macro pin, and a gate would drive them all.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+      group_en_r   <= '1;
+    end else begin
+      load_valid_r <= i_load_valid;
+      for (int group = 0; group < GROUPS; group++) begin
+        group_en_r[group] <= !i_load_valid || i_load.group == GROUP_W'(group);
+      end
+    end
+  end
+
+  sop_clock_gate u_load_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_load_valid),
+      .i_test_en(1'b0),
+      .o_clk    (load_clk)
+  );
+
+  always_ff @(posedge load_clk) begin
+    load_col_r  <= i_load.col;
+    load_data_r <= i_load.data;
+  end
+
+  assign app_wr_en   = wb_live || load_valid_r;
+  assign app_wr_addr = decoding ? wb.col : load_col_r;
+  assign app_wr_data = decoding ? i_lane_app : {GROUPS{load_data_r}};
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      app_wr_mask[group*GROUP_LANES*APP_W+:GROUP_LANES*APP_W] =
-          {(GROUP_LANES * APP_W) {decoding || i_load.group == GROUP_W'(group)}};
+      app_wr_mask[group*GROUP_LANES*APP_W+:GROUP_LANES*APP_W] = {(GROUP_LANES * APP_W) {group_en_r[group]}};
     end
   end
 
@@ -364,10 +407,11 @@ module sop_ldpc_core
   assign delta_diff   = {1'b0, shift_sel} - {1'b0, rotation_sel};
   assign delta_nxt    = delta_diff[Z_W] ? delta_diff[Z_W-1:0] + z_r : delta_diff[Z_W-1:0];
 
+  // taken every cycle, because the read enable is slow with its macro load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       delta_r <= '0;
-    end else if (app_rd_en) begin
+    end else begin
       delta_r <= delta_nxt;
     end
   end
@@ -515,6 +559,15 @@ module sop_ldpc_core
   assign rewind = arrive && !hd_free;
   assign done = hd_valid_r && i_hd_ready && hd_last_r;
 
+  always_comb begin
+    read_col_nxt = read_col_r;
+    if (rewind) begin
+      read_col_nxt = expect_col_r;
+    end else if (read_issue) begin
+      read_col_nxt = read_col_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || dec_start) begin
       read_col_r   <= '0;
@@ -522,11 +575,7 @@ module sop_ldpc_core
       hd_valid_r   <= 1'b0;
       hd_last_r    <= 1'b0;
     end else begin
-      if (rewind) begin
-        read_col_r <= expect_col_r;
-      end else if (read_issue) begin
-        read_col_r <= read_col_r + 1'b1;
-      end
+      read_col_r <= read_col_nxt;
       if (capture) begin
         expect_col_r <= expect_col_r + 1'b1;
         hd_valid_r   <= 1'b1;
@@ -559,6 +608,12 @@ module sop_ldpc_core
   a_read_unmarked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       app_rd_en && decoding |-> !marked_r[app_rd_addr]);
+  a_address_of_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decoding && stage_valid_r |-> app_addr_r == stage_r.col);
+  a_address_of_readout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_READ |-> app_addr_r == COL_W'(read_col_r));
   a_write_marked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_live |-> marked_r[wb.col]);
   a_no_read_write_same_column :
@@ -629,7 +684,10 @@ module sop_ldpc_core
       i_dec_start |-> int'(i_dec_cfg.layers) >= SLOTS + 1 && i_dec_cfg.iter_max != '0
       && i_dec_cfg.info_cols != '0 && int'(i_dec_cfg.info_cols) <= INFO_COLS_MAX);
   a_load_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_valid |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid |-> state_r == ST_IDLE && !i_dec_start);
+  a_decode_write_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_live |-> group_en_r == '1);
   a_no_write_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       app_wr_en |-> decoding || state_r == ST_IDLE);

@@ -145,6 +145,7 @@ module tb_core;
   logic   [APP_W-1:0] app_ref          [COLS] [LANES];
   bit                 pending          [COLS];
   bit                 monitor_on;
+  logic               load_valid_last;
   int                 cycle;
   int                 errors;
   int                 expect_edge;
@@ -198,6 +199,7 @@ module tb_core;
 
   // checks, on the values of the cycle that ends at this edge
   always @(posedge clk) begin
+    load_valid_last <= load_valid;
     if (!rst_n) begin
       cycle <= 0;
     end else begin
@@ -339,7 +341,7 @@ module tb_core;
       end
       pending[col] = 1'b0;
       if (e == layer_start[edge_layer[e]+1] - 1) in_flight--;
-    end else if (dut.u_app.i_wr_en && !load_valid) begin
+    end else if (dut.u_app.i_wr_en && !load_valid_last) begin
       error("APP write without a write-back");
     end
 
