@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# usage: dv/ldpc/unit/graph/run.sh <build-dir>
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../../.." && pwd)
+build=$(realpath -m "${1:-$root/build/ldpc/unit/graph}")
+mkdir -p "$build"
+cd "$root" || exit 1
+
+python3 dv/ldpc/unit/graph/gen_vectors.py "$build/vectors.txt" --seed "${SEED:-1}" || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM -j 2 \
+  --top-module tb_graph -Mdir "$build/obj" -o tb_graph \
+  rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_tables_pkg.sv rtl/ldpc/sop_ldpc_graph.sv \
+  dv/ldpc/unit/graph/tb_graph.sv >"$build/build.log" 2>&1 || {
+  cat "$build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+"$build/obj/tb_graph" +vectors="$build/vectors.txt" >"$build/sim.log" 2>&1
+status=$?
+grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log"
+summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)
+if [ -z "$summary" ]; then
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "$summary"
+[ "$status" -eq 0 ] && [ "${summary#* passed, }" = "0 failed" ]
