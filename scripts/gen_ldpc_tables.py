@@ -23,7 +23,7 @@ CRCS = {"CRC16": "16", "CRC24A": "24A", "CRC24B": "24B"}
 # layer counts the order is chosen for, the first one ahead of the others
 TARGETS = {1: (46, 5), 2: (42,)}
 WEIGHTS = (1.0, 0.3)
-STEPS = {1: 80000, 2: 40000}
+STEPS = {1: 40000, 2: 40000}
 TEMPERATURE = 1.5
 SEED = 1
 

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Cycle model of the LDPC decode pipeline, run on the edge order of rtl/ldpc/sop_ldpc_tables_pkg.sv.
-
-Edges issue one a cycle in ROM order. A column read at I by one layer is written at W and a read
-of it waits until W + 1. The vector of an edge reaches the lanes at V = I + 3. Phase 2 of a layer
-starts the cycle after its last V and after the previous layer's phase 2, and writes one edge a
-cycle with W = P + 2. At most three layers are in flight, so the first issue of a layer waits
-until the cycle after the last W of the layer three places before it.
-"""
+"""Cycle model of the LDPC decode pipeline, run on the edge order of rtl/ldpc/sop_ldpc_tables_pkg.sv."""
 
 import argparse
 import re
@@ -22,7 +15,14 @@ SETTLE = 6
 
 
 def run(rows, layers, count):
-    """Issue cycle of the first edge of each of `count` layers in decode order, and the last W."""
+    """Issue cycle of the first edge of each of `count` layers in decode order, and the last W.
+
+    Edges issue one a cycle in ROM order. A column read at I is written at W, and a read of it
+    waits until W + 1. An edge reaches the lanes at V = I + 3. Phase 2 of a layer starts the
+    cycle after its last V and after the previous layer's phase 2, and writes one edge a cycle
+    with W = P + 2. At most three layers are in flight, so the first issue of a layer waits
+    until the cycle after the last W of the layer three places before it.
+    """
     ready = [0] * COLUMNS
     issue = -1
     last_write = []

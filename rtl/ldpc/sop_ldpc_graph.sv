@@ -18,10 +18,9 @@ module sop_ldpc_graph
   localparam int ODD_W = 4;
   localparam int J_W = 4;
   localparam int STEPS = 7;
-  localparam int FIRST_STEPS = 4;
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 3;
   localparam int QUEUE_PTR_W = 2;
-  localparam int QUEUE_COUNT_W = 3;
+  localparam int QUEUE_COUNT_W = 2;
   localparam int BG2_INDEX_W = $clog2(BG2_EDGES);
 
   typedef logic [LAYERS_MAX-1:0][POS_W-1:0] last_pos_t;
@@ -74,7 +73,7 @@ module sop_ldpc_graph
   logic                                   seq_iter_last;
   logic                                   issue;
 
-  // lookup and modulo stages
+  // lookup stage and modulo
   logic                                   rom_valid_r;
   tag_t                                   rom_tag_r;
   logic  [        COL_W-1:0]              rom_col_r;
@@ -85,13 +84,7 @@ module sop_ldpc_graph
   logic  [         SETS-1:0][SHIFT_W-1:0] bg1_values;
   logic  [         SETS-1:0][SHIFT_W-1:0] bg2_values;
   logic  [      SHIFT_W-1:0]              rom_value;
-  logic                                   mod_valid_r;
-  tag_t                                   mod_tag_r;
-  logic  [        COL_W-1:0]              mod_col_r;
-  logic  [       REST_W-1:0]              mod_rest_r;
-  logic  [      SHIFT_W-1:0]              mod_low_r;
-  logic  [       REST_W-1:0]              first_rest;
-  logic  [       REST_W-1:0]              final_rest;
+  logic  [       REST_W-1:0]              rest;
   logic  [          Z_W-1:0]              shift_mod;
 
   // output queue
@@ -99,7 +92,6 @@ module sop_ldpc_graph
   logic  [  QUEUE_PTR_W-1:0]              wr_ptr_r;
   logic  [  QUEUE_PTR_W-1:0]              rd_ptr_r;
   logic  [QUEUE_COUNT_W-1:0]              count_r;
-  logic  [QUEUE_COUNT_W-1:0]              pending;
   logic                                   push;
   logic                                   pop;
   edge_t                                  push_edge;
@@ -147,9 +139,8 @@ module sop_ldpc_graph
   assign seq_last = (pos_r == last_pos);
   assign seq_iter_last = seq_last && (layer_r == layers_r - 1'b1);
 
-  // a new edge enters only when the queue has room for it and every edge in the stages
-  assign pending = count_r + QUEUE_COUNT_W'(rom_valid_r) + QUEUE_COUNT_W'(mod_valid_r);
-  assign issue = run_r && (pending < QUEUE_COUNT_W'(QUEUE_DEPTH));
+  // a new edge enters only when the queue has room for it and the edge in the lookup stage
+  assign issue = run_r && (int'(count_r) + int'(rom_valid_r) < QUEUE_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,7 +162,8 @@ module sop_ldpc_graph
     end
   end
 
-  // base-graph ROM, one table per set so that each stays a small ROM in synthesis
+  // base-graph ROM indexed by {set, edge}, written as one table per set so that every ROM that
+  // synthesis infers stays below the memory size limit of the flow
   for (genvar set = 0; set < SETS; set++) begin : g_set
     assign bg1_values[set] = (int'(edge_r) < BG1_EDGES) ? BG1_SHIFT[set][edge_r] : '0;
     assign bg2_values[set] = (int'(edge_r) < BG2_EDGES) ? BG2_SHIFT[set][edge_r[BG2_INDEX_W-1:0]] : '0;
@@ -207,53 +199,27 @@ module sop_ldpc_graph
   // of a set is below the set's largest Z = odd * 2^7, so seven restoring steps reduce
   // value >> j below odd.
   always_comb begin
-    first_rest = REST_W'(rom_value_r >> j_r);
-    for (int step = STEPS - 1; step >= STEPS - FIRST_STEPS; step--) begin
-      if (first_rest >= (REST_W'(odd_r) << step)) begin
-        first_rest = first_rest - (REST_W'(odd_r) << step);
+    rest = REST_W'(rom_value_r >> j_r);
+    for (int step = STEPS - 1; step >= 0; step--) begin
+      if (rest >= (REST_W'(odd_r) << step)) begin
+        rest = rest - (REST_W'(odd_r) << step);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mod_valid_r <= 1'b0;
-    end else begin
-      mod_valid_r <= rom_valid_r && !i_start && !i_stop;
-    end
-  end
+  assign shift_mod = Z_W'(rest << j_r) | (Z_W'(rom_value_r) & low_mask_r);
 
-  always_ff @(posedge i_clk) begin
-    if (rom_valid_r) begin
-      mod_tag_r  <= rom_tag_r;
-      mod_col_r  <= rom_col_r;
-      mod_rest_r <= first_rest;
-      mod_low_r  <= rom_value_r & low_mask_r;
-    end
-  end
-
-  always_comb begin
-    final_rest = mod_rest_r;
-    for (int step = STEPS - FIRST_STEPS - 1; step >= 0; step--) begin
-      if (final_rest >= (REST_W'(odd_r) << step)) begin
-        final_rest = final_rest - (REST_W'(odd_r) << step);
-      end
-    end
-  end
-
-  assign shift_mod = Z_W'(final_rest << j_r) | Z_W'(mod_low_r);
-
-  assign push_edge.col = mod_col_r;
+  assign push_edge.col = rom_col_r;
   assign push_edge.shift = shift_mod;
-  assign push_edge.index = mod_tag_r.index;
-  assign push_edge.layer = mod_tag_r.layer;
-  assign push_edge.pos = mod_tag_r.pos;
-  assign push_edge.first = mod_tag_r.first;
-  assign push_edge.last = mod_tag_r.last;
-  assign push_edge.iter_last = mod_tag_r.iter_last;
+  assign push_edge.index = rom_tag_r.index;
+  assign push_edge.layer = rom_tag_r.layer;
+  assign push_edge.pos = rom_tag_r.pos;
+  assign push_edge.first = rom_tag_r.first;
+  assign push_edge.last = rom_tag_r.last;
+  assign push_edge.iter_last = rom_tag_r.iter_last;
 
   // output queue, emptied by a stop or a new start
-  assign push = mod_valid_r && !i_start && !i_stop;
+  assign push = rom_valid_r && !i_start && !i_stop;
   assign pop = o_edge_valid && i_edge_ready;
 
   always_ff @(posedge i_clk) begin
@@ -262,9 +228,13 @@ module sop_ldpc_graph
       rd_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      wr_ptr_r <= wr_ptr_r + QUEUE_PTR_W'(push);
-      rd_ptr_r <= rd_ptr_r + QUEUE_PTR_W'(pop);
-      count_r  <= count_r + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(pop);
+      if (push) begin
+        wr_ptr_r <= (wr_ptr_r == QUEUE_PTR_W'(QUEUE_DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_r <= (rd_ptr_r == QUEUE_PTR_W'(QUEUE_DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+      end
+      count_r <= count_r + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(pop);
     end
   end
 
@@ -284,7 +254,8 @@ module sop_ldpc_graph
       o_edge
   ));
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(count_r) + int'(rom_valid_r) <= QUEUE_DEPTH);
   a_quiet_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop && !i_start |=> !o_edge_valid);
   a_shift_below_z :

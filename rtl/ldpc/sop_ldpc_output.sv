@@ -25,11 +25,13 @@ module sop_ldpc_output
   localparam int WORD_BITS_W = 7;
   localparam int FILL_W = 6;
   localparam int TOTAL_W = 8;
-  localparam int COLUMN_W = ((LANES + WORD_W - 1) / WORD_W) * WORD_W;
+  localparam int CHUNKS = (LANES + WORD_W - 1) / WORD_W;
+  localparam int CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
+  localparam int COLUMN_W = CHUNKS * WORD_W;
   localparam int ADDR_W = $clog2(OUT_WORDS);
   localparam int BUFFERS = 2;
-  localparam int QUEUE_DEPTH = 3;
-  localparam int QUEUE_PTR_W = 2;
+  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_PTR_W = 1;
   localparam int QUEUE_COUNT_W = 2;
 
   typedef enum logic [1:0] {
@@ -58,9 +60,11 @@ module sop_ldpc_output
   crc_e                                       crc_r;
   logic       [       ITER_W-1:0]             iterations_r;
   logic                                       stop_met_r;
+  logic       [          Z_W-1:0]             pending_take_r;
+  logic       [         KP_W-1:0]             pending_rest_r;
   logic       [          Z_W-1:0]             z_use;
-  logic       [         KP_W-1:0]             remaining_use;
-  logic       [          Z_W-1:0]             take_bits;
+  logic       [         KP_W-1:0]             rest_use;
+  logic       [          Z_W-1:0]             next_take;
   logic                                       start_ok;
   logic                                       tail_idle;
   logic                                       accept;
@@ -68,15 +72,20 @@ module sop_ldpc_output
   logic                                       ending;
 
   // column and accumulator
-  logic       [     COLUMN_W-1:0]             col_r;
-  logic       [          Z_W-1:0]             col_left_r;
-  logic                                       col_valid_r;
-  logic                                       col_free;
+  logic       [     COLUMN_W-1:0]             column;
+  logic       [      CHUNK_W-1:0]             chunk_index_r;
+  logic       [          Z_W-1:0]             left_r;
+  logic       [          Z_W-1:0]             left;
+  logic                                       last_chunk;
+  logic                                       take_ok;
+  logic                                       consume;
   logic       [  WORD_BITS_W-1:0]             chunk_bits;
   logic       [       WORD_W-1:0]             chunk;
   logic       [       WORD_W-1:0]             acc_r;
   logic       [       FILL_W-1:0]             fill_r;
-  logic       [     2*WORD_W-1:0]             merged;
+  logic       [       WORD_W-1:0]             rotated;
+  logic       [       WORD_W-1:0]             below_fill;
+  logic       [       WORD_W-1:0]             word_next;
   logic       [      TOTAL_W-1:0]             total;
   logic                                       emit_full;
   logic                                       emit_partial;
@@ -142,36 +151,44 @@ module sop_ldpc_output
     end
   end
 
+  // the first column takes min(Z, KP) bits
   always_ff @(posedge i_clk) begin
     if (i_cfg_valid) begin
-      pending_r <= i_cfg;
+      pending_r      <= i_cfg;
+      pending_take_r <= (KP_W'(i_cfg.z) < i_cfg.kp) ? i_cfg.z : Z_W'(i_cfg.kp);
+      pending_rest_r <= (KP_W'(i_cfg.z) < i_cfg.kp) ? i_cfg.kp - KP_W'(i_cfg.z) : '0;
     end
   end
 
-  // column intake
+  // column intake, a column is taken in 64-bit chunks and accepted with its last chunk
   assign tail_idle = !word_valid_r && !word_end_r && !end_r;
   assign start_ok = !active_r && pending_valid_r && tail_idle && state_r[fill_sel_r] == BUF_FREE;
-  assign col_free = !col_valid_r || (col_left_r <= Z_W'(WORD_W));
-  assign o_hd_ready = col_free && ((active_r && !got_last_r) || start_ok);
-  assign accept = i_hd_valid && o_hd_ready;
-  assign cb_start = accept && !active_r;
-  assign ending = active_r && got_last_r && !col_valid_r;
+  assign take_ok = (active_r && !got_last_r) || start_ok;
+  assign consume = i_hd_valid && take_ok;
+  assign cb_start = consume && !active_r;
+  assign ending = active_r && got_last_r;
 
-  // bits of this column below KP
+  // bits of this column below KP, and of the next column once this one is taken
+  assign left = active_r ? left_r : pending_take_r;
+  assign last_chunk = (left <= Z_W'(WORD_W));
   assign z_use = active_r ? z_r : pending_r.z;
-  assign remaining_use = active_r ? remaining_r : pending_r.kp;
-  assign take_bits = (KP_W'(z_use) < remaining_use) ? z_use : Z_W'(remaining_use);
+  assign rest_use = active_r ? remaining_r : pending_rest_r;
+  assign next_take = (KP_W'(z_use) < rest_use) ? z_use : Z_W'(rest_use);
+  assign o_hd_ready = take_ok && last_chunk;
+  assign accept = i_hd_valid && o_hd_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r   <= 1'b0;
-      got_last_r <= 1'b0;
+      active_r      <= 1'b0;
+      got_last_r    <= 1'b0;
+      chunk_index_r <= '0;
     end else if (ending) begin
       active_r   <= 1'b0;
       got_last_r <= 1'b0;
-    end else if (accept) begin
-      active_r   <= 1'b1;
-      got_last_r <= i_hd_last;
+    end else if (consume) begin
+      active_r      <= 1'b1;
+      got_last_r    <= accept && i_hd_last;
+      chunk_index_r <= last_chunk ? '0 : chunk_index_r + 1'b1;
     end
   end
 
@@ -185,42 +202,49 @@ module sop_ldpc_output
       stop_met_r   <= i_stop_met;
     end
     if (accept) begin
-      remaining_r <= remaining_use - KP_W'(take_bits);
+      left_r      <= next_take;
+      remaining_r <= rest_use - KP_W'(next_take);
+    end else if (consume) begin
+      left_r      <= left - Z_W'(WORD_W);
+      remaining_r <= rest_use;
     end
   end
 
-  // column register, one 64-bit chunk a cycle
-  assign chunk_bits = !col_valid_r ? '0 :
-      (col_left_r >= Z_W'(WORD_W)) ? WORD_BITS_W'(WORD_W) : WORD_BITS_W'(col_left_r);
+  assign column = COLUMN_W'(i_hd);
+  assign chunk_bits = !consume ? '0 : last_chunk ? WORD_BITS_W'(left) : WORD_BITS_W'(WORD_W);
+
+  always_comb begin
+    chunk = '0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      if (chunk_index_r == CHUNK_W'(c)) begin
+        chunk = column[c*WORD_W+:WORD_W];
+      end
+    end
+    if (chunk_bits == '0) begin
+      chunk = '0;
+    end
+  end
+
+  // the accumulator holds fewer than 64 bits, the chunk is rotated up past them and the part
+  // that wraps around starts the next word. Lanes at or above Z come in as zero, so only the
+  // chunk that holds bit KP - 1 carries bits beyond its count (fillers). They land above the
+  // last bit of the code block and are cut from the final word.
+  always_comb begin
+    rotated = chunk;
+    for (int stage = 0; stage < FILL_W; stage++) begin
+      if (fill_r[stage]) begin
+        rotated = (rotated << (1 << stage)) | (rotated >> (WORD_W - (1 << stage)));
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < WORD_W; i++) begin
-      chunk[i] = col_r[i] && (WORD_BITS_W'(i) < chunk_bits);
+      below_fill[i] = (FILL_W'(i) < fill_r);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_valid_r <= 1'b0;
-    end else if (accept) begin
-      col_valid_r <= (take_bits != '0);
-    end else if (col_valid_r) begin
-      col_valid_r <= (col_left_r > Z_W'(WORD_W));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      col_r      <= COLUMN_W'(i_hd);
-      col_left_r <= take_bits;
-    end else if (col_valid_r) begin
-      col_r      <= col_r >> WORD_W;
-      col_left_r <= col_left_r - Z_W'(chunk_bits);
-    end
-  end
-
-  // accumulator of fewer than 64 bits, the chunk lands above them
-  assign merged = {WORD_W'(0), acc_r} | ({WORD_W'(0), chunk} << fill_r);
+  assign word_next = acc_r | (rotated & ~below_fill);
   assign total = TOTAL_W'(fill_r) + TOTAL_W'(chunk_bits);
   assign emit_full = (total >= TOTAL_W'(WORD_W));
   assign emit_partial = ending && (fill_r != '0);
@@ -231,11 +255,11 @@ module sop_ldpc_output
       fill_r       <= '0;
       word_count_r <= '0;
     end else if (emit_full) begin
-      acc_r        <= merged[2*WORD_W-1:WORD_W];
+      acc_r        <= rotated & below_fill;
       fill_r       <= FILL_W'(total - TOTAL_W'(WORD_W));
       word_count_r <= word_count_r + 1'b1;
     end else begin
-      acc_r  <= merged[WORD_W-1:0];
+      acc_r  <= word_next;
       fill_r <= FILL_W'(total);
     end
   end
@@ -254,7 +278,7 @@ module sop_ldpc_output
 
   always_ff @(posedge i_clk) begin
     if (emit_full || emit_partial) begin
-      word_r       <= merged[WORD_W-1:0];
+      word_r       <= ending ? (acc_r & below_fill) : word_next;
       word_index_r <= word_count_r;
       word_first_r <= (word_count_r == '0);
     end
@@ -351,7 +375,7 @@ module sop_ldpc_output
   // drain, a header beat and then ceil(LENGTH/64) payload words
   assign drain_start = !drain_active_r && state_r[drain_sel_r] == BUF_FULL;
   assign drain_length = hdr_length_r[drain_sel_r];
-  assign space = (int'(read_valid_r) + int'(queue_count_r)) < QUEUE_DEPTH;
+  assign space = (int'(read_valid_r) + int'(queue_count_r) - int'(pop)) < QUEUE_DEPTH;
   assign push_header = drain_active_r && drain_header_r && space;
   assign issue_read = drain_active_r && !drain_header_r && (drain_index_r != drain_words_r) && space;
   assign drain_done = drain_active_r && !drain_header_r && (drain_index_r == drain_words_r) &&
@@ -396,7 +420,8 @@ module sop_ldpc_output
     header[HDR_LENGTH_LSB+:KP_W] = hdr_length_r[drain_buf_r];
   end
 
-  // result queue, a read is issued only with room for it and every read in flight
+  // result queue, a read is issued only with room for it and every read in flight, counting
+  // the beat that leaves in this cycle
   assign push = push_header || read_valid_r;
   assign push_beat.last = push_header ? (drain_words_r == '0) : read_last_r;
   assign push_beat.data = push_header ? header : rd_data[read_buf_r];
@@ -429,6 +454,17 @@ module sop_ldpc_output
   assign o_res_last  = queue_r[queue_rd_r].last;
 
 `ifndef SYNTHESIS
+  logic [LANES-1:0] lanes_above_z;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      lanes_above_z[i] = (i >= int'(z_use));
+    end
+  end
+
+  a_lanes_above_z_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hd_valid && take_ok |-> (i_hd & lanes_above_z) == '0);
   a_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_res_valid && !i_res_ready |=> o_res_valid && $stable(
@@ -446,11 +482,14 @@ module sop_ldpc_output
   a_cfg_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg_valid |-> !pending_valid_r && !cb_start);
+  a_chunk_in_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(chunk_index_r) < CHUNKS);
   a_columns_after_cfg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hd_valid |-> active_r || pending_valid_r);
   a_kp_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ending |-> remaining_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ending |-> remaining_r == '0 && left_r == '0);
   a_length_below_kp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cb_start |-> pending_r.length <= pending_r.kp && int'(pending_r.kp) <= KP_MAX);
@@ -471,7 +510,7 @@ module sop_ldpc_output
       !(state_r[0] == BUF_DRAINING && state_r[1] == BUF_DRAINING));
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(queue_count_r) + int'(read_valid_r) <= QUEUE_DEPTH);
+      int'(queue_count_r) + int'(read_valid_r) - int'(pop) <= QUEUE_DEPTH);
   a_word_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       word_valid_r |-> int'(word_index_r) < OUT_WORDS);

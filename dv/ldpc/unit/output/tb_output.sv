@@ -7,7 +7,7 @@ module tb_output;
   localparam int WATCHDOG = 400000;
   localparam int HOLD_CYCLES = 3000;
   localparam int TIMED_SLACK = 8;
-  localparam int QUEUE_BEATS = 3;
+  localparam int QUEUE_BEATS = 2;
 
   typedef struct {
     int z;
@@ -77,6 +77,7 @@ module tb_output;
   logic   [  WORD_W:0] held_beat;
 
   // driver state
+  int                  first_offer_cycle [BLOCKS_MAX];
   int                  first_column_cycle[BLOCKS_MAX];
   int                  overlap_columns;
   int                  sent;
@@ -211,6 +212,9 @@ module tb_output;
       hd <= columns[n][c];
       hd_last <= (c == blocks[n].columns - 1);
       @(posedge clk);
+      if (c == 0) begin
+        first_offer_cycle[n] = cycle;
+      end
       while (!hd_ready) begin
         @(posedge clk);
       end
@@ -329,8 +333,8 @@ module tb_output;
       if (blocks[n].timed != 0 && header_cycle[n] >= 0) begin
         bound = (blocks[n].kp + WORD_W - 1) / WORD_W + blocks[n].columns + TIMED_SLACK;
         $display("block %0d: z=%0d kp=%0d, header %0d cycles after the first column (bound %0d)",
-                 n, blocks[n].z, blocks[n].kp, header_cycle[n] - first_column_cycle[n], bound);
-        if (header_cycle[n] - first_column_cycle[n] > bound) begin
+                 n, blocks[n].z, blocks[n].kp, header_cycle[n] - first_offer_cycle[n], bound);
+        if (header_cycle[n] - first_offer_cycle[n] > bound) begin
           $display("error: block %0d header late", n);
           block_errors[n]++;
         end
