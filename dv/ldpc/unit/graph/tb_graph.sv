@@ -122,10 +122,7 @@ module tb_graph;
     end
   endtask
 
-  task automatic run_case(input int fd);
-    int cycles;
-    int quiet;
-    int bubbles;
+  task automatic read_case(input int fd);
     int count;
     int shift;
     logic [COL_W-1:0] col;
@@ -139,6 +136,13 @@ module tb_graph;
         expect_shift[l][col] = shift;
       end
     end
+  endtask
+
+  // a reset after reset_after edges replaces the stop when reset_after is above zero
+  task automatic drive_case(input int reset_after);
+    int cycles;
+    int quiet;
+    int bubbles;
     ready_percent = 30 + 35 * $urandom_range(2);
     errors = 0;
     taken = 0;
@@ -178,7 +182,30 @@ module tb_graph;
         check_edge(edge_out);
         taken++;
       end
+      if (reset_after > 0 && taken == reset_after) begin
+        break;
+      end
     end
+
+    // nothing is offered after the first cycle of reset
+    if (reset_after > 0) begin
+      rst_n <= 1'b0;
+      edge_ready <= 1'b1;
+      @(posedge clk);
+      quiet = 0;
+      repeat (3) begin
+        @(posedge clk);
+        quiet += int'(edge_valid);
+      end
+      if (quiet != 0) begin
+        error($sformatf("edge offered in %0d cycles of reset", quiet));
+      end
+      rst_n <= 1'b1;
+      edge_ready <= 1'b0;
+      count_case($sformatf("reset after %0d edges", reset_after));
+      return;
+    end
+
     // with ready always high the edges come back to back
     if (ready_percent == 100 && bubbles != 0) begin
       error($sformatf("%0d cycles without an edge under constant ready", bubbles));
@@ -201,11 +228,15 @@ module tb_graph;
       error($sformatf("edge offered in %0d cycles after the stop", quiet));
     end
 
+    count_case("");
+  endtask
+
+  task automatic count_case(input string what);
     if (errors == 0) begin
       passed++;
     end else begin
-      $display("fail: bg%0d z=%0d set=%0d layers=%0d, %0d errors", bg2 + 1, z, set_index, layers,
-               errors);
+      $display("fail: bg%0d z=%0d set=%0d layers=%0d %s, %0d errors", bg2 + 1, z, set_index,
+               layers, what, errors);
       failed++;
     end
   endtask
@@ -239,7 +270,14 @@ module tb_graph;
     passed = 0;
     failed = 0;
     for (int n = 0; n < cases; n++) begin
-      run_case(fd);
+      read_case(fd);
+      drive_case(0);
+    end
+
+    // reset in mid-stream, then the same case from a start in the first cycle after reset
+    if (cases != 0) begin
+      drive_case(stop_after / 2 + 1);
+      drive_case(0);
     end
     if (cases == 0) begin
       failed++;

@@ -30,6 +30,12 @@ DIRECTED = [
     (320, 1088, 3, 1, False, False),
 ]
 
+# the testbench resets the unit while the first of these drains, then sends the second
+RESET_BLOCKS = [
+    (384, 8448, 2, 1, False, False),
+    (104, 1040, 1, 2, False, False),
+]
+
 
 def code_block(rng, z, kp, crc, flip):
     """KP bits, with the CRC of nrCRCEncode appended, and whether the CRC holds."""
@@ -95,6 +101,10 @@ def main():
         crc = rng.choice([c for c, bits in CRC_LENGTHS.items() if bits < KB[bg] * z])
         kp = rng.randint(CRC_LENGTHS[crc] + 1, KB[bg] * z)
         write_block(rng, lines, args.lanes, z, kp, crc, bg, rng.random() < 0.3, False)
+        count += 1
+    for z, kp, crc, bg, flip, timed in RESET_BLOCKS:
+        z = min(z, max(sizes))
+        write_block(rng, lines, args.lanes, z, min(kp, KB[bg] * z), crc, bg, flip, timed)
         count += 1
     with open(args.output, "w") as handle:
         handle.write(f"{count}\n" + "\n".join(lines) + "\n")

@@ -8,6 +8,7 @@ module tb_output;
   localparam int HOLD_CYCLES = 3000;
   localparam int TIMED_SLACK = 8;
   localparam int QUEUE_BEATS = 2;
+  localparam int RESET_BLOCKS = 2;
 
   typedef struct {
     int z;
@@ -142,7 +143,9 @@ module tb_output;
 
   task automatic sink_cycle();
     cycle <= cycle + 1;
-    if (rst_n) begin
+    if (!rst_n) begin
+      beat_held = 1'b0;
+    end else begin
       if (beat_held && !(res_valid && {res_last, res_data} == held_beat)) begin
         $display("error: result beat changed or dropped while not taken at cycle %0d", cycle);
         block_errors[sink_block]++;
@@ -247,6 +250,7 @@ module tb_output;
     int failed;
     int hold_start;
     int hold_end;
+    int victim;
     int bound;
     int n;
     if (!$value$plusargs("vectors=%s", path)) begin
@@ -279,7 +283,7 @@ module tb_output;
     @(posedge clk);
 
     n = 0;
-    while (n < block_count) begin
+    while (n < block_count - RESET_BLOCKS) begin
       if (blocks[n].timed != 0) begin
         // timed blocks start on an idle unit and see an idle result port
         wait_idle();
@@ -287,7 +291,8 @@ module tb_output;
         send_block(n, 1'b0);
         sent++;
         n++;
-      end else if (n % 9 == 4 && n + 2 < block_count && blocks[n].words >= QUEUE_BEATS &&
+      end else if (n % 9 == 4 && n + 2 < block_count - RESET_BLOCKS &&
+                   blocks[n].words >= QUEUE_BEATS &&
                    blocks[n+1].timed == 0 && blocks[n+2].timed == 0) begin
         // hold the result port, so both buffers fill and the third block waits. The first
         // block has more beats than the result queue holds, so its buffer stays busy.
@@ -318,6 +323,37 @@ module tb_output;
         n++;
       end
     end
+    wait_idle();
+
+    // reset while a result drains, then a block that starts in the first cycle after reset
+    victim = block_count - RESET_BLOCKS;
+    sink_hold = 1'b1;
+    send_block(victim, 1'b1);
+    while (!res_valid) @(posedge clk);
+    ready_percent = 50;
+    sink_hold = 1'b0;
+    repeat (4 + $urandom_range(8)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      if (res_valid || hd_ready) begin
+        $display("error: a port is active in reset at cycle %0d", cycle);
+        block_errors[victim]++;
+      end
+    end
+    if (sink_block != victim || sink_beat == 0) begin
+      $display("error: the reset did not meet a result in mid-transfer");
+      block_errors[victim]++;
+    end
+    sink_block = victim + 1;
+    sink_beat = 0;
+    in_packet = 1'b0;
+    done_blocks = victim + 1;
+    sent = victim + 1;
+    rst_n <= 1'b1;
+    send_block(victim + 1, 1'b0);
+    sent++;
     wait_idle();
 
     // a few idle cycles in which nothing more may come out
