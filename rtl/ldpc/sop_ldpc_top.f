@@ -4,12 +4,14 @@ rtl/sop_ram_1r1w.sv
 rtl/sop_ram_1rw.sv
 rtl/sop_clock_gate.sv
 rtl/sop_fifo.sv
-rtl/ldpc/sop_ldpc_host.sv
-rtl/ldpc/sop_ldpc_ratercv.sv
-rtl/ldpc/sop_ldpc_harq.sv
-rtl/ldpc/sop_ldpc_graph.sv
-rtl/ldpc/sop_ldpc_shift.sv
-rtl/ldpc/sop_ldpc_lanes.sv
 rtl/ldpc/sop_ldpc_core.sv
+rtl/ldpc/sop_ldpc_core_replay.sv
+rtl/ldpc/sop_ldpc_graph.sv
+rtl/ldpc/sop_ldpc_harq.sv
+rtl/ldpc/sop_ldpc_host.sv
+rtl/ldpc/sop_ldpc_lanes.sv
 rtl/ldpc/sop_ldpc_output.sv
+rtl/ldpc/sop_ldpc_output_crc.sv
+rtl/ldpc/sop_ldpc_ratercv.sv
+rtl/ldpc/sop_ldpc_shift.sv
 rtl/ldpc/sop_ldpc_top.sv
