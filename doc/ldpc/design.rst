@@ -85,9 +85,10 @@ interleaved by word address (bank = address bit 0). A request is read,
 added with saturation to [−31, 31] and written back. A request that meets its
 word still in the pipeline takes the newer value by forwarding, so the
 additions happen exactly in request order. For new data a first-touch bit per
-region word (at most 792) selects a plain write of the request lanes with
-zeros in the others, and zero fill afterwards writes the words whose bit is
-still clear. The loader has priority over combining, which has priority over
+region word (at most 792) makes the first request to a word add its lanes to
+zeros, through the same saturating adders, and write zeros in the other
+lanes. Zero fill runs after the packet's last request and writes the words
+whose bit is still clear, one word a cycle. The loader has priority over combining, which has priority over
 zero fill.
 
 Decode pipeline
@@ -175,8 +176,9 @@ of the iteration's last layer. Phase 1 of the next iteration has usually
 started by then. Reads do not change the APP memory, and the rotation table
 changes only at W, so an abandoned phase 1 leaves both correct. The core then
 lets the reads in flight leave the pipe, stops the graph unit and starts the
-readout. The lanes' state from abandoned reads is cleared at the next decode
-start.
+readout. Write-backs of the abandoned iteration are dropped. The scoreboard,
+the slots, the replay queue and the lanes' state left by abandoned reads are
+cleared at the next decode start.
 
 Readout
 ~~~~~~~
@@ -195,7 +197,8 @@ Storage             Organization                       Ports  ASAP7 macros (LANE
 =================== ================================== ====== =========================
 APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128x64
                     write enables
-V2C FIFO            64 x LANES x 8 bits                1R1W   48 fakeregfile_64x64
+V2C FIFO            64 x LANES x 9 bits (V2C and the   1R1W   54 fakeregfile_64x64
+                    read hard decision)
 C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x256
 edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
@@ -225,5 +228,9 @@ Deviations from the plan
 - The rotation table is written when a column is written back, not when it is
   read. This lets phase 1 of the next iteration start before the stop rule is
   decided, and an abandoned phase 1 leaves nothing to undo.
+- Zero fill of a new-data region runs after the packet, not in the port
+  cycles that combining leaves free, because only then is every untouched
+  word known. It adds up to one cycle per untouched word to the combine
+  stage.
 - A fail result carries the hard decisions as its payload, so the RTL and the
   model are compared on the payload of every decoded CB.

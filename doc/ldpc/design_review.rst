@@ -76,3 +76,90 @@ its severity, the fix and the test or run that covers it. The test names are
      - minor
      - Stated in the specification as a throughput limit.
      - ``top_noiseless_small`` (Z = 2 to 7 under the cycle bound)
+
+Review of the design as built
+-----------------------------
+
+The specification and the design manual were then given, with the
+requirements, to a second reviewer who had not read the RTL. The review
+worked through the overlap rule with three CBs in flight, the rotation table
+written at write-back, readout after an early stop, the three-slot rule at
+LAYERS = 4, odd layer counts with the single record bank, rows that share a
+first-touch word, fillers inside the punctured columns, the order of additions
+when E > NCB − F, a length error followed by a retransmission, reset during a
+combine, Z = 2 and Z = LANES, the bound B against the pipeline and the T1
+budget, and found no fault in them. Its findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The flip check needs the hard decision of the APP value as read, but
+       the manual's V2C FIFO held only V2C. APP +10, C2V_old +20 gives V2C
+       −10, and with C2V_new +5 the new APP is −5, a flip that the V2C sign
+       does not show.
+     - serious
+     - The FIFO entry carries the read hard decision beside V2C, nine bits
+       per lane (54 register-file macros at LANES = 384). The manual's storage
+       map now says so.
+     - ``unit_lanes``, ``ldpc_noisy`` (ITERATIONS compared with the model)
+   * - D2
+     - NCB − F below 32 lets one row run of 32 positions wrap more than once.
+       Base graph 2, Z = 2, KP = 20, NCB = 17, QM = 2, E = 128: row 1 of block
+       0 covers positions 13 to 16, 0 to 16 and 0 to 10.
+     - serious
+     - Such a descriptor is rejected (NCB − F < 32). NCB = N always gives
+       NCB − F >= 42Z, so no real configuration is lost.
+     - ``ldpc_errors``, ``unit_host``
+   * - D3
+     - A first-touch write of −32 must store −31, and a combine of stored 31
+       with −32 must give −1, so neither a plain write nor a clamp at the LLR
+       port is right.
+     - serious
+     - First-touch lanes pass through the saturating adder with a zero
+       operand.
+     - ``ldpc_harq`` (noisy soft bits of −32 in new data, region checked),
+       ``unit_combine``
+   * - D4
+     - Zero fill now runs after the packet instead of in free port cycles.
+       For T2 that is about 498 words per CB, so the combine of about 1,680
+       cycles sets the CB period, close to the 1,800-cycle limit.
+     - minor
+     - Kept, and stated in the manual. T2 measures 23,123 cycles for 16 CBs
+       against 28,800, and the T1 latency 4,333 against 5,000.
+     - ``ldpc_t2``, ``ldpc_latency``
+   * - D5
+     - The specification said the cycle bound holds under backpressure on
+       every stream, but a small CB behind a 132-beat result whose port is
+       ready every other cycle cannot offer its header within B.
+     - minor
+     - B is stated for a result port that is ready from the CB's load start.
+       Backpressure on the job and LLR streams does not change it.
+     - the bound check on every CB of every ``ldpc_`` test
+   * - D6
+     - Eight soft bits per cycle for Z >= 32 fails while the CB ahead loads,
+       because the loader takes every bank cycle for about 800 cycles.
+     - minor
+     - The specification states the lower rate during a load.
+     - ``ldpc_t2`` (the CB period includes the loads)
+   * - D7
+     - Scoreboard marks, slots and the in-flight count left by an abandoned
+       phase 1 would hold the next CB's first read of column 0 forever.
+     - minor
+     - The core clears the scoreboard, slots, replay queue and in-flight
+       counts at decode start, and the manual says so.
+     - ``ldpc_noiseless`` (back-to-back CBs that stop after one iteration),
+       ``unit_core``
+   * - D8
+     - The specification left open whether the descriptor queue counts a
+       descriptor in setup, when RESULT_PENDING falls, what an unaligned
+       offset returns and what writing ERR_CAPTURE.VALID does to its fields.
+     - minor
+     - One sentence each in the specification, as the host behaves.
+     - ``ldpc_regs``, ``ldpc_result_stall``

@@ -163,9 +163,10 @@ The combine of a CB waits only while an earlier CB whose region overlaps its
 own (as word address ranges) is being loaded. A rejected CB and a CB with a
 length error never load, so they never hold a later CB.
 
-The combining rate is eight soft bits per cycle for Z >= 32. For smaller Z a
-HARQ word holds fewer values than a row run covers, and the LLR port can be
-held off below that rate.
+The combining rate is eight soft bits per cycle for Z >= 32 while no CB is
+loading. The load of the CB ahead takes every HARQ bank cycle, so the LLR
+port can be held off during it. For smaller Z a HARQ word holds fewer values
+than a row run covers, and the LLR port can be held off below that rate.
 
 HARQ buffer and rate recovery
 -----------------------------
@@ -352,7 +353,7 @@ Cycle bound
 -----------
 
 A decoded CB's result header is offered at most ``B`` cycles after its load
-starts when the result port is ready:
+starts when the result port is ready from that cycle on:
 
 .. code-block:: none
 
@@ -361,6 +362,6 @@ starts when the result port is ready:
 Here C = kb + LAYERS is the number of loaded columns, d_l is the number of
 edges of base-graph row l and the sum runs over the decoded layers, and
 I = ceil(KP/Z) is the number of columns read out. The CYCLES field of the
-result never exceeds it. Before its load starts a CB waits for at most the
-readout of the CB ahead of it and for its own combine. The bound holds under
-backpressure on every stream and after a reset.
+result never exceeds it then. Before its load starts a CB waits for at most
+the readout of the CB ahead of it and for its own combine. Backpressure on the
+job and LLR streams does not change the bound, and it holds after a reset.
