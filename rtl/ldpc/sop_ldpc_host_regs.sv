@@ -91,6 +91,11 @@ module sop_ldpc_host_regs
   logic [3:0] w_strb_r;
   logic b_valid_r;
   logic [1:0] b_resp_r;
+  logic aw_fire;
+  logic w_fire;
+  logic aw_clk;
+  logic w_clk;
+  logic b_clk;
   logic write;
   logic write_mapped;
   // only the low bits and bit 31 are writable anywhere in the map
@@ -103,6 +108,7 @@ module sop_ldpc_host_regs
   logic [31:0] r_data_r;
   logic [1:0] r_resp_r;
   logic read;
+  logic r_clk;
   logic [INDEX_W-1:0] read_index;
   logic [31:0] read_value;
   logic read_mapped;
@@ -120,40 +126,68 @@ module sop_ldpc_host_regs
 
   assign o_axil_awready = i_rst_n && !aw_full_r;
   assign o_axil_wready = i_rst_n && !w_full_r;
+  assign aw_fire = i_axil_awvalid && o_axil_awready;
+  assign w_fire = i_axil_wvalid && o_axil_wready;
   assign write = aw_full_r && w_full_r && (!b_valid_r || i_axil_bready);
   assign write_bits = w_data_r & {{8{w_strb_r[3]}}, {8{w_strb_r[2]}}, {8{w_strb_r[1]}}, {8{w_strb_r[0]}}};
   assign write_mapped = aw_index_r <= REG_HARQ_WORDS;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_full_r  <= 1'b0;
-      aw_index_r <= '0;
-      w_full_r   <= 1'b0;
-      w_data_r   <= '0;
-      w_strb_r   <= '0;
-      b_valid_r  <= 1'b0;
-      b_resp_r   <= OKAY;
+      aw_full_r <= 1'b0;
+      w_full_r  <= 1'b0;
+      b_valid_r <= 1'b0;
     end else begin
-      if (i_axil_awvalid && o_axil_awready) begin
-        aw_full_r  <= 1'b1;
-        aw_index_r <= i_axil_awaddr[7:2];
+      if (aw_fire) begin
+        aw_full_r <= 1'b1;
       end else if (write) begin
         aw_full_r <= 1'b0;
       end
-      if (i_axil_wvalid && o_axil_wready) begin
+      if (w_fire) begin
         w_full_r <= 1'b1;
-        w_data_r <= i_axil_wdata;
-        w_strb_r <= i_axil_wstrb;
       end else if (write) begin
         w_full_r <= 1'b0;
       end
       if (write) begin
         b_valid_r <= 1'b1;
-        b_resp_r  <= write_mapped ? OKAY : SLVERR;
       end else if (i_axil_bready) begin
         b_valid_r <= 1'b0;
       end
     end
+  end
+
+  sop_clock_gate u_aw_gate (
+      .i_clk    (i_clk),
+      .i_en     (aw_fire),
+      .i_test_en(1'b0),
+      .o_clk    (aw_clk)
+  );
+
+  always_ff @(posedge aw_clk) begin
+    aw_index_r <= i_axil_awaddr[7:2];
+  end
+
+  sop_clock_gate u_w_gate (
+      .i_clk    (i_clk),
+      .i_en     (w_fire),
+      .i_test_en(1'b0),
+      .o_clk    (w_clk)
+  );
+
+  always_ff @(posedge w_clk) begin
+    w_data_r <= i_axil_wdata;
+    w_strb_r <= i_axil_wstrb;
+  end
+
+  sop_clock_gate u_b_gate (
+      .i_clk    (i_clk),
+      .i_en     (write),
+      .i_test_en(1'b0),
+      .o_clk    (b_clk)
+  );
+
+  always_ff @(posedge b_clk) begin
+    b_resp_r <= write_mapped ? OKAY : SLVERR;
   end
 
   // read-only offsets ignore writes
@@ -237,15 +271,23 @@ module sop_ldpc_host_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
-      r_data_r  <= '0;
-      r_resp_r  <= OKAY;
     end else if (read) begin
       r_valid_r <= 1'b1;
-      r_data_r  <= read_value;
-      r_resp_r  <= read_mapped ? OKAY : SLVERR;
     end else if (i_axil_rready) begin
       r_valid_r <= 1'b0;
     end
+  end
+
+  sop_clock_gate u_r_gate (
+      .i_clk    (i_clk),
+      .i_en     (read),
+      .i_test_en(1'b0),
+      .o_clk    (r_clk)
+  );
+
+  always_ff @(posedge r_clk) begin
+    r_data_r <= read_value;
+    r_resp_r <= read_mapped ? OKAY : SLVERR;
   end
 
   assign o_axil_bvalid = i_rst_n && b_valid_r;

@@ -63,6 +63,7 @@ module sop_ldpc_host_result
   logic decoded;
   logic load;
   logic [63:0] beat;
+  logic data_clk;
 
   assign token_in.tag = i_token_tag;
   assign token_in.status = i_token_status;
@@ -151,10 +152,15 @@ module sop_ldpc_host_result
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      res_data_r <= beat;
-    end
+  sop_clock_gate u_data_gate (
+      .i_clk    (i_clk),
+      .i_en     (load),
+      .i_test_en(1'b0),
+      .o_clk    (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    res_data_r <= beat;
   end
 
   assign o_res_tvalid = i_rst_n && res_valid_r;

@@ -13,9 +13,12 @@ module sop_ldpc_host_seq
     input  logic      [        TAG_W-1:0] i_setup_tag,
     input  logic      [REGION_WORD_W-1:0] i_setup_region_words,
     input  logic      [       REGION_W:0] i_setup_region_end,
+    // Z and the column words come with the load settings and are taken from there
+    /* verilator lint_off UNUSEDSIGNAL */
     input  load_cfg_t                     i_setup_load_cfg,
     input  dec_cfg_t                      i_setup_dec_cfg,
     input  out_cfg_t                      i_setup_out_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // combine stage
     output logic                     o_rcv_valid,
@@ -47,6 +50,24 @@ module sop_ldpc_host_seq
     output logic o_decode_busy
 );
 
+  // what a CB carries from the setup to its decode
+  typedef struct packed {
+    logic [REGION_W-1:0]   base;
+    logic [REGION_W:0]     limit;
+    logic [Z_W-1:0]        z;
+    logic [KP_W-1:0]       kp;
+    logic [KP_W-1:0]       k;
+    logic [NCB_W-1:0]      ncb;
+    logic [COL_W-1:0]      cols;
+    logic                  bg2;
+    logic [SET_W-1:0]      set;
+    logic [LAYER_W-1:0]    layers;
+    logic [ITER_W-1:0]     iter_max;
+    logic [INFO_COL_W-1:0] info_cols;
+    crc_e                  crc;
+    logic [KP_W-1:0]       length;
+  } cb_t;
+
   // combine stage
   logic comb_valid_r;
   logic comb_bad_r;
@@ -58,20 +79,17 @@ module sop_ldpc_host_seq
   logic comb_done_r;
   logic [TAG_W-1:0] comb_tag_r;
   logic [REGION_WORD_W-1:0] comb_words_r;
-  logic [REGION_W:0] comb_end_r;
-  load_cfg_t comb_load_r;
-  dec_cfg_t comb_dec_r;
-  out_cfg_t comb_out_r;
+  cb_t comb_r;
+  cb_t setup_cb;
+  logic comb_clk;
 
   // load, decode and readout stage
   logic app_valid_r;
   logic load_start_r;
   logic load_busy_r;
   logic dec_start_r;
-  logic [REGION_W:0] app_end_r;
-  load_cfg_t app_load_r;
-  dec_cfg_t app_dec_r;
-  out_cfg_t app_out_r;
+  cb_t app_r;
+  logic app_clk;
 
   logic overlap_wait_r;
   logic [REGION_W:0] loader_base;
@@ -132,16 +150,35 @@ module sop_ldpc_host_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (enter) begin
-      comb_new_r   <= !i_setup_combine;
-      comb_tag_r   <= i_setup_tag;
-      comb_words_r <= i_setup_region_words;
-      comb_end_r   <= i_setup_region_end;
-      comb_load_r  <= i_setup_load_cfg;
-      comb_dec_r   <= i_setup_dec_cfg;
-      comb_out_r   <= i_setup_out_cfg;
-    end
+  always_comb begin
+    setup_cb.base      = i_setup_load_cfg.base;
+    setup_cb.limit     = i_setup_region_end;
+    setup_cb.z         = i_setup_load_cfg.z;
+    setup_cb.kp        = i_setup_load_cfg.kp;
+    setup_cb.k         = i_setup_load_cfg.k;
+    setup_cb.ncb       = i_setup_load_cfg.ncb;
+    setup_cb.cols      = i_setup_load_cfg.cols;
+    setup_cb.bg2       = i_setup_dec_cfg.bg2;
+    setup_cb.set       = i_setup_dec_cfg.set;
+    setup_cb.layers    = i_setup_dec_cfg.layers;
+    setup_cb.iter_max  = i_setup_dec_cfg.iter_max;
+    setup_cb.info_cols = i_setup_dec_cfg.info_cols;
+    setup_cb.crc       = i_setup_out_cfg.crc;
+    setup_cb.length    = i_setup_out_cfg.length;
+  end
+
+  sop_clock_gate u_comb_gate (
+      .i_clk    (i_clk),
+      .i_en     (enter),
+      .i_test_en(1'b0),
+      .o_clk    (comb_clk)
+  );
+
+  always_ff @(posedge comb_clk) begin
+    comb_new_r   <= !i_setup_combine;
+    comb_tag_r   <= i_setup_tag;
+    comb_words_r <= i_setup_region_words;
+    comb_r       <= setup_cb;
   end
 
   // tokens leave the combine stage in descriptor order
@@ -180,18 +217,20 @@ module sop_ldpc_host_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (app_enter) begin
-      app_end_r  <= comb_end_r;
-      app_load_r <= comb_load_r;
-      app_dec_r  <= comb_dec_r;
-      app_out_r  <= comb_out_r;
-    end
+  sop_clock_gate u_app_gate (
+      .i_clk    (i_clk),
+      .i_en     (app_enter),
+      .i_test_en(1'b0),
+      .o_clk    (app_clk)
+  );
+
+  always_ff @(posedge app_clk) begin
+    app_r <= comb_r;
   end
 
   // region of the load running next cycle against the waiting descriptor's region
-  assign loader_base = app_enter ? {1'b0, comb_load_r.base} : {1'b0, app_load_r.base};
-  assign loader_end = app_enter ? comb_end_r : app_end_r;
+  assign loader_base = app_enter ? {1'b0, comb_r.base} : {1'b0, app_r.base};
+  assign loader_end = app_enter ? comb_r.limit : app_r.limit;
   assign load_busy_nxt = app_enter || (load_busy_r && !i_load_done);
   assign overlap = {1'b0, i_setup_load_cfg.base} < loader_end && loader_base < i_setup_region_end;
 
@@ -203,18 +242,37 @@ module sop_ldpc_host_seq
     end
   end
 
-  assign o_rcv_valid = i_rst_n && comb_valid_r && comb_job_r;
+  assign o_rcv_valid  = i_rst_n && comb_valid_r && comb_job_r;
   assign o_comb_start = i_rst_n && comb_start_r;
-  assign o_comb_new = comb_new_r;
-  assign o_comb_base = comb_load_r.base;
+  assign o_comb_new   = comb_new_r;
+  assign o_comb_base  = comb_r.base;
   assign o_comb_words = comb_words_r;
   assign o_load_start = i_rst_n && load_start_r;
-  assign o_load_cfg = app_load_r;
-  assign o_dec_start = i_rst_n && dec_start_r;
-  assign o_dec_cfg = app_dec_r;
-  assign o_out_cfg = app_out_r;
+  assign o_dec_start  = i_rst_n && dec_start_r;
+
+  always_comb begin
+    o_load_cfg.base     = app_r.base;
+    o_load_cfg.z        = app_r.z;
+    o_load_cfg.words    = GROUP_W'((app_r.z + Z_W'(GROUP_LANES - 1)) >> 5);
+    o_load_cfg.cols     = app_r.cols;
+    o_load_cfg.kp       = app_r.kp;
+    o_load_cfg.k        = app_r.k;
+    o_load_cfg.ncb      = app_r.ncb;
+
+    o_dec_cfg.bg2       = app_r.bg2;
+    o_dec_cfg.set       = app_r.set;
+    o_dec_cfg.z         = app_r.z;
+    o_dec_cfg.layers    = app_r.layers;
+    o_dec_cfg.iter_max  = app_r.iter_max;
+    o_dec_cfg.info_cols = app_r.info_cols;
+
+    o_out_cfg.z         = app_r.z;
+    o_out_cfg.kp        = app_r.kp;
+    o_out_cfg.crc       = app_r.crc;
+    o_out_cfg.length    = app_r.length;
+  end
   assign o_combine_busy = comb_valid_r;
-  assign o_decode_busy = app_valid_r;
+  assign o_decode_busy  = app_valid_r;
 
 `ifndef SYNTHESIS
   a_rcv_held :
@@ -250,7 +308,7 @@ module sop_ldpc_host_seq
   a_no_overlap_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_comb_start && load_busy_r |->
-      {1'b0, o_comb_base} >= app_end_r || {1'b0, app_load_r.base} >= comb_end_r);
+      {1'b0, o_comb_base} >= app_r.limit || {1'b0, app_r.base} >= comb_r.limit);
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ module sop_ldpc_host_setup
   localparam int ACC_W = 21;
   localparam int QUO_W = 16;
   localparam int STEP_W = 5;
+  localparam int SHORT_STEPS = 7;
+  localparam int LONG_STEPS = 16;
   localparam int ROW_W = 3;
   localparam int LAYERS_MIN = 4;
   localparam int LAYERS_MAX_BG1 = 46;
@@ -61,6 +63,23 @@ module sop_ldpc_host_setup
     ST_DONE
   } state_e;
 
+  // register groups, each written in one step through its own clock gate
+  localparam int G_BEAT0 = 0;
+  localparam int G_BEAT1 = 1;
+  localparam int G_BASIC = 2;
+  localparam int G_FILL = 3;
+  localparam int G_MODULUS = 4;
+  localparam int G_CURSOR = 5;
+  localparam int G_ROW_LEN = 6;
+  localparam int G_REGION = 7;
+  localparam int G_INFO = 8;
+  localparam int G_STEP = 9;
+  localparam int G_FILL_END = 10;
+  localparam int G_BAD = 11;
+  localparam int G_START = 12;
+  localparam int G_POS = G_START + QM_MAX;
+  localparam int GATES = G_POS + QM_MAX;
+
   // descriptor queue
   logic [SLOT_W-1:0] wr_slot_r;
   logic [SLOT_W-1:0] rd_slot_r;
@@ -76,9 +95,11 @@ module sop_ldpc_host_setup
   state_e state_r;
   state_e state_nxt;
   logic [ROW_W-1:0] row_r;
+  logic [GATES-1:0] gate_en;
+  logic [GATES-1:0] gate_clk;
+  logic [63:0] beat0_r;
+  logic [44:0] beat1_r;
   desc_t desc_r;
-  logic capture_beat0;
-  logic capture_beat1;
 
   // arithmetic unit
   logic [ACC_W-1:0] acc_r;
@@ -93,9 +114,10 @@ module sop_ldpc_host_setup
   logic [ACC_W:0] arith_sum;
   logic arith_keep;
   logic load_en;
+  logic load_long;
   logic [ACC_W-1:0] load_value;
-  logic [STEP_W-1:0] load_steps;
-  logic [ACC_W+QUO_W-1:0] load_aligned;
+  logic rest;
+  logic [COL_W-1:0] quo_ceil;
 
   // derived values
   logic [KP_W-1:0] k_r;
@@ -104,23 +126,21 @@ module sop_ldpc_host_setup
   logic [NCB_W-1:0] fill_end_r;
   logic [NCB_W-1:0] fill_r;
   logic [NCB_W-1:0] modulus_r;
-  logic [NCB_W-1:0] k0_r;
   logic [NCB_W-1:0] cursor_r;
   logic [NCB_W-1:0] row_step_r;
   logic [ROW_LEN_W-1:0] row_len_r;
   logic e_rest_r;
-  logic [COL_W-1:0] region_cols_r;
   logic [REGION_WORD_W-1:0] region_words_r;
   logic [REGION_W:0] region_end_r;
   logic [INFO_COL_W-1:0] info_cols_r;
   logic lift_ok_r;
   logic [SET_W-1:0] set_r;
   cbpos_t fill_end_pos_r;
-  logic [QM_MAX-1:0][NCB_W-1:0] row_start_r;
-  cbpos_t [QM_MAX-1:0] row_start_pos_r;
+  logic [QM_MAX-1:0][NCB_W-1:0] row_start;
+  cbpos_t [QM_MAX-1:0] row_start_pos;
   logic bad_r;
 
-  logic [Z_W+1:0] z_twice;
+  logic [NCB_W-1:0] z_twice;
   logic [NCB_W-1:0] fill_end_value;
   logic [NCB_W-1:0] n_value;
   logic [5:0] k0_factor;
@@ -128,6 +148,7 @@ module sop_ldpc_host_setup
   logic [4:0] crc_bits;
   logic lift_ok;
   logic [SET_W-1:0] lift_set;
+  logic [NCB_W-1:0] k0;
   logic [NCB_W-1:0] k0_prime;
   logic [NCB_W-1:0] position;
   logic [NCB_W:0] cursor_sum;
@@ -136,7 +157,7 @@ module sop_ldpc_host_setup
   logic [6:0] layers_max;
   logic bad;
 
-  // job port, a descriptor slot is taken with beat 0 so beat 1 always has room
+  // job port, beat 0 takes a slot so that beat 1 always has room
   assign o_job_tready = i_rst_n && (second_beat_r || count_r != FULL);
   assign job_fire = i_job_tvalid && o_job_tready;
 
@@ -175,38 +196,10 @@ module sop_ldpc_host_setup
       .o_rd_data(ram_rd_data)
   );
 
-  // beat 0 is read leaving idle, beat 1 a cycle later, when the slot is freed
+  // beat 0 is read on leaving idle, beat 1 a cycle later, which frees the slot
   assign ram_rd_en = (state_r == ST_IDLE && count_r != '0) || state_r == ST_BEAT0;
   assign ram_rd_addr = {rd_slot_r, state_r == ST_BEAT0};
   assign pop = state_r == ST_BEAT0;
-  assign capture_beat0 = state_r == ST_BEAT0;
-  assign capture_beat1 = state_r == ST_BEAT1;
-
-  always_ff @(posedge i_clk) begin
-    if (capture_beat0) begin
-      desc_r.tag     <= ram_rd_data[15:0];
-      desc_r.bg2     <= ram_rd_data[16];
-      desc_r.combine <= ram_rd_data[17];
-      desc_r.rv      <= ram_rd_data[19:18];
-      desc_r.crc     <= crc_e'(ram_rd_data[21:20]);
-      desc_r.qm      <= ram_rd_data[25:22];
-      desc_r.z       <= ram_rd_data[34:26];
-      desc_r.kp      <= ram_rd_data[48:35];
-      desc_r.ncb     <= ram_rd_data[63:49];
-    end
-    if (capture_beat1) begin
-      desc_r.e        <= ram_rd_data[16:0];
-      desc_r.layers   <= ram_rd_data[22:17];
-      desc_r.iter_max <= ram_rd_data[28:23];
-      desc_r.region   <= ram_rd_data[47:32];
-    end
-  end
-
-  // the ignored fields of beat 1
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [18:0] unused_beat_bits;
-  assign unused_beat_bits = {ram_rd_data[63:48], ram_rd_data[31:29]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // sequence
   always_comb begin
@@ -259,7 +252,7 @@ module sop_ldpc_host_setup
       ST_CODE_MUL:    operand = ACC_W'(desc_r.ncb);
       ST_K0_DIV:      operand = ACC_W'(n_r);
       ST_ROW_LEN_DIV: operand = ACC_W'(desc_r.qm);
-      ST_SIZE_MUL:    operand = ACC_W'(region_cols_r);
+      ST_SIZE_MUL:    operand = ACC_W'(words);
       ST_MOD_DIV:     operand = ACC_W'(modulus_r);
       default:        operand = ACC_W'(desc_r.z);
     endcase
@@ -270,81 +263,68 @@ module sop_ldpc_host_setup
   assign arith_sum = arith_a + arith_b + (ACC_W + 1)'(arith_div);
   assign arith_keep = !arith_div || !arith_sum[ACC_W];
 
+  // a quotient rounded up
+  assign rest = acc_r[LANE_W-1:0] != '0;
+  assign quo_ceil = quo_r[COL_W-1:0] + COL_W'(rest);
+
   // operands of the next operation, loaded as the current one ends
   always_comb begin
     load_en    = 1'b0;
+    load_long  = 1'b0;
     load_value = '0;
-    load_steps = '0;
     unique case (state_r)
       ST_FILL: begin
         load_en    = 1'b1;
         load_value = ACC_W'(k0_factor);
-        load_steps = 5'd6;
       end
       ST_CODE_MUL: begin
         load_en    = arith_end;
         load_value = acc_r;
-        load_steps = 5'd6;
       end
       ST_K0_DIV: begin
         load_en    = arith_end;
-        load_value = ACC_W'(quo_r[5:0]);
-        load_steps = 5'd6;
+        load_value = ACC_W'(quo_r[COL_W-1:0]);
       end
       ST_K0_MUL: begin
         load_en    = arith_end;
+        load_long  = 1'b1;
         load_value = ACC_W'(desc_r.e);
-        load_steps = 5'd16;
       end
       ST_ROW_LEN_DIV: begin
         load_en    = arith_end;
-        load_value = ACC_W'(desc_r.ncb) + ACC_W'(desc_r.z) - 1'b1;
-        load_steps = 5'd7;
+        load_value = ACC_W'(desc_r.ncb);
       end
       ST_COLS_DIV: begin
         load_en    = arith_end;
-        load_value = ACC_W'(words);
-        load_steps = 5'd4;
+        load_value = ACC_W'(quo_ceil);
       end
       ST_SIZE_MUL: begin
         load_en    = arith_end;
-        load_value = ACC_W'(desc_r.kp) + ACC_W'(desc_r.z) - 1'b1;
-        load_steps = 5'd7;
+        load_value = ACC_W'(desc_r.kp);
       end
       ST_INFO_DIV: begin
         load_en    = arith_end;
+        load_long  = 1'b1;
         load_value = ACC_W'(row_len_r);
-        load_steps = 5'd16;
       end
       ST_MOD_DIV: begin
         load_en    = arith_end;
         load_value = ACC_W'(fill_end_r);
-        load_steps = 5'd7;
       end
       ST_ROW_MAP: begin
         load_en    = 1'b1;
         load_value = ACC_W'(position);
-        load_steps = 5'd7;
       end
       default: ;
     endcase
   end
 
-  // the low step bits of a dividend or the multiplier bits go to the top of the quotient
-  always_comb begin
-    unique case (load_steps)
-      5'd4:    load_aligned = (ACC_W + QUO_W)'(load_value) << (QUO_W - 4);
-      5'd6:    load_aligned = (ACC_W + QUO_W)'(load_value) << (QUO_W - 6);
-      5'd7:    load_aligned = (ACC_W + QUO_W)'(load_value) << (QUO_W - 7);
-      default: load_aligned = (ACC_W + QUO_W)'(load_value);
-    endcase
-  end
-
+  // the low step bits of a dividend, or the multiplier, go to the top of the quotient
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       steps_r <= '0;
     end else if (load_en) begin
-      steps_r <= load_steps;
+      steps_r <= load_long ? STEP_W'(LONG_STEPS) : STEP_W'(SHORT_STEPS);
     end else if (arith_busy && steps_r != '0) begin
       steps_r <= steps_r - 1'b1;
     end
@@ -352,20 +332,81 @@ module sop_ldpc_host_setup
 
   always_ff @(posedge i_clk) begin
     if (load_en) begin
-      {acc_r, quo_r} <= load_aligned;
+      {acc_r, quo_r} <= load_long ? (ACC_W + QUO_W)'(load_value)
+                                  : (ACC_W + QUO_W)'(load_value) << (QUO_W - SHORT_STEPS);
     end else if (arith_busy && steps_r != '0) begin
       acc_r <= arith_keep ? arith_sum[ACC_W-1:0] : arith_a[ACC_W-1:0];
       quo_r <= {quo_r[QUO_W-2:0], arith_div && arith_keep};
     end
   end
 
+  // clock gates of the register groups
+  always_comb begin
+    gate_en = '0;
+    gate_en[G_BEAT0] = state_r == ST_BEAT0;
+    gate_en[G_BEAT1] = state_r == ST_BEAT1;
+    gate_en[G_BASIC] = state_r == ST_BASIC;
+    gate_en[G_FILL] = state_r == ST_FILL;
+    gate_en[G_MODULUS] = state_r == ST_CODE_MUL;
+    gate_en[G_CURSOR] = (state_r == ST_K0_MUL && arith_end) || state_r == ST_ROW_MAP;
+    gate_en[G_ROW_LEN] = state_r == ST_ROW_LEN_DIV && arith_end;
+    gate_en[G_REGION] = state_r == ST_SIZE_MUL && arith_end;
+    gate_en[G_INFO] = state_r == ST_INFO_DIV && arith_end;
+    gate_en[G_STEP] = state_r == ST_MOD_DIV && arith_end;
+    gate_en[G_FILL_END] = state_r == ST_FILL_END_DIV && arith_end;
+    gate_en[G_BAD] = state_r == ST_CHECK;
+    for (int r = 0; r < QM_MAX; r++) begin
+      gate_en[G_START+r] = state_r == ST_ROW_MAP && row_r == ROW_W'(r);
+      gate_en[G_POS+r]   = state_r == ST_ROW_DIV && arith_end && row_r == ROW_W'(r);
+    end
+  end
+
+  for (genvar g = 0; g < GATES; g++) begin : g_gate
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (gate_en[g]),
+        .i_test_en(1'b0),
+        .o_clk    (gate_clk[g])
+    );
+  end
+
+  // descriptor fields
+  always_ff @(posedge gate_clk[G_BEAT0]) begin
+    beat0_r <= ram_rd_data;
+  end
+
+  always_ff @(posedge gate_clk[G_BEAT1]) begin
+    beat1_r <= {ram_rd_data[47:32], ram_rd_data[28:0]};
+  end
+
+  // the ignored fields of beat 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [18:0] unused_beat_bits;
+  assign unused_beat_bits = {ram_rd_data[63:48], ram_rd_data[31:29]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    desc_r.tag      = beat0_r[15:0];
+    desc_r.bg2      = beat0_r[16];
+    desc_r.combine  = beat0_r[17];
+    desc_r.rv       = beat0_r[19:18];
+    desc_r.crc      = crc_e'(beat0_r[21:20]);
+    desc_r.qm       = beat0_r[25:22];
+    desc_r.z        = beat0_r[34:26];
+    desc_r.kp       = beat0_r[48:35];
+    desc_r.ncb      = beat0_r[63:49];
+    desc_r.e        = beat1_r[16:0];
+    desc_r.layers   = beat1_r[22:17];
+    desc_r.iter_max = beat1_r[28:23];
+    desc_r.region   = beat1_r[44:29];
+  end
+
   // constant multiples of Z
-  assign z_twice = (Z_W + 2)'(desc_r.z) << 1;
+  assign z_twice = NCB_W'(desc_r.z) << 1;
   assign fill_end_value = desc_r.bg2 ? NCB_W'(desc_r.z) << 3
                                      : (NCB_W'(desc_r.z) << 4) + (NCB_W'(desc_r.z) << 2);
-  assign n_value = desc_r.bg2
-      ? (NCB_W'(desc_r.z) << 5) + (NCB_W'(desc_r.z) << 4) + NCB_W'(z_twice)
-      : (NCB_W'(desc_r.z) << 6) + NCB_W'(z_twice);
+  assign n_value = desc_r.bg2 ? (NCB_W'(desc_r.z) << 5) + (NCB_W'(desc_r.z) << 4) + z_twice
+                              : (NCB_W'(desc_r.z) << 6) + z_twice;
   assign words = GROUP_W'((desc_r.z + Z_W'(GROUP_LANES - 1)) >> 5);
 
   always_comb begin
@@ -401,76 +442,85 @@ module sop_ldpc_host_setup
     end
   end
 
-  // fillers below k0 are skipped, k0 inside the fillers moves to their end
+  always_ff @(posedge gate_clk[G_BASIC]) begin
+    fill_end_r   <= fill_end_value;
+    n_r          <= n_value;
+    fill_start_r <= (NCB_W'(desc_r.kp) > z_twice) ? NCB_W'(desc_r.kp) - z_twice : '0;
+    lift_ok_r    <= lift_ok;
+    set_r        <= lift_set;
+  end
+
+  always_ff @(posedge gate_clk[G_FILL]) begin
+    k_r    <= KP_W'(fill_end_r + z_twice);
+    fill_r <= fill_end_r - fill_start_r;
+  end
+
+  always_ff @(posedge gate_clk[G_MODULUS]) begin
+    modulus_r <= desc_r.ncb - fill_r;
+  end
+
+  // fillers below k0 are skipped, and k0 inside the fillers moves to their end
+  assign k0 = acc_r[NCB_W-1:0];
+
   always_comb begin
-    if (k0_r < fill_start_r) begin
-      k0_prime = k0_r;
-    end else if (k0_r >= fill_end_r) begin
-      k0_prime = k0_r - fill_r;
+    if (k0 < fill_start_r) begin
+      k0_prime = k0;
+    end else if (k0 >= fill_end_r) begin
+      k0_prime = k0 - fill_r;
     end else begin
       k0_prime = fill_start_r;
     end
   end
 
-  // row start in filler-free space, its buffer position and the next row's start
+  // a row start in filler-free space, its buffer position and the next row's start
   assign position = (cursor_r >= fill_start_r) ? cursor_r + fill_r : cursor_r;
   assign cursor_sum = {1'b0, cursor_r} + {1'b0, row_step_r};
   assign cursor_next = (cursor_sum >= {1'b0, modulus_r}) ? NCB_W'(cursor_sum - {1'b0, modulus_r})
                                                          : NCB_W'(cursor_sum);
 
-  assign split.col = quo_r[COL_W-1:0];
+  always_ff @(posedge gate_clk[G_CURSOR]) begin
+    cursor_r <= (state_r == ST_ROW_MAP) ? cursor_next : k0_prime;
+  end
+
+  always_ff @(posedge gate_clk[G_ROW_LEN]) begin
+    row_len_r <= quo_r;
+    e_rest_r  <= acc_r != '0;
+  end
+
+  always_ff @(posedge gate_clk[G_REGION]) begin
+    region_words_r <= acc_r[REGION_WORD_W-1:0];
+    region_end_r   <= {1'b0, desc_r.region} + (REGION_W + 1)'(acc_r[REGION_WORD_W-1:0]);
+  end
+
+  always_ff @(posedge gate_clk[G_INFO]) begin
+    info_cols_r <= INFO_COL_W'(quo_ceil);
+  end
+
+  always_ff @(posedge gate_clk[G_STEP]) begin
+    row_step_r <= acc_r[NCB_W-1:0];
+  end
+
+  assign split.col  = quo_r[COL_W-1:0];
   assign split.lane = acc_r[LANE_W-1:0];
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_BASIC) begin
-      fill_end_r <= fill_end_value;
-      n_r <= n_value;
-      fill_start_r <= (NCB_W'(desc_r.kp) > NCB_W'(z_twice)) ? NCB_W'(desc_r.kp) - NCB_W'(z_twice) : '0;
-      lift_ok_r <= lift_ok;
-      set_r <= lift_set;
+  always_ff @(posedge gate_clk[G_FILL_END]) begin
+    fill_end_pos_r <= split;
+  end
+
+  for (genvar r = 0; r < QM_MAX; r++) begin : g_row
+    logic [NCB_W-1:0] start_r;
+    cbpos_t start_pos_r;
+
+    always_ff @(posedge gate_clk[G_START+r]) begin
+      start_r <= position;
     end
-    if (state_r == ST_FILL) begin
-      k_r    <= KP_W'(fill_end_r) + KP_W'(z_twice);
-      fill_r <= fill_end_r - fill_start_r;
+
+    always_ff @(posedge gate_clk[G_POS+r]) begin
+      start_pos_r <= split;
     end
-    if (state_r == ST_CODE_MUL) begin
-      modulus_r <= desc_r.ncb - fill_r;
-    end
-    if (state_r == ST_K0_MUL && arith_end) begin
-      k0_r <= acc_r[NCB_W-1:0];
-    end
-    if (state_r == ST_ROW_LEN_DIV) begin
-      cursor_r <= k0_prime;
-      if (arith_end) begin
-        row_len_r <= quo_r;
-        e_rest_r  <= acc_r != '0;
-      end
-    end
-    if (state_r == ST_COLS_DIV && arith_end) begin
-      region_cols_r <= quo_r[COL_W-1:0];
-    end
-    if (state_r == ST_SIZE_MUL && arith_end) begin
-      region_words_r <= acc_r[REGION_WORD_W-1:0];
-    end
-    if (state_r == ST_INFO_DIV) begin
-      region_end_r <= {1'b0, desc_r.region} + (REGION_W + 1)'(region_words_r);
-      if (arith_end) begin
-        info_cols_r <= quo_r[INFO_COL_W-1:0];
-      end
-    end
-    if (state_r == ST_MOD_DIV && arith_end) begin
-      row_step_r <= acc_r[NCB_W-1:0];
-    end
-    if (state_r == ST_FILL_END_DIV && arith_end) begin
-      fill_end_pos_r <= split;
-    end
-    if (state_r == ST_ROW_MAP) begin
-      row_start_r[row_r] <= position;
-      cursor_r <= cursor_next;
-    end
-    if (state_r == ST_ROW_DIV && arith_end) begin
-      row_start_pos_r[row_r] <= split;
-    end
+
+    assign row_start[r] = start_r;
+    assign row_start_pos[r] = start_pos_r;
   end
 
   // rejection rules
@@ -484,10 +534,8 @@ module sop_ldpc_host_setup
       || desc_r.iter_max == '0
       || int'(region_end_r) > HARQ_WORDS;
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_CHECK) begin
-      bad_r <= bad;
-    end
+  always_ff @(posedge gate_clk[G_BAD]) begin
+    bad_r <= bad;
   end
 
   // outputs
@@ -505,7 +553,7 @@ module sop_ldpc_host_setup
     o_rcv_job.combine       = desc_r.combine;
     o_rcv_job.qm            = desc_r.qm;
     o_rcv_job.e             = desc_r.e;
-    o_rcv_job.beats         = BEAT_W'((desc_r.e + E_W'(7)) >> 3);
+    o_rcv_job.beats         = BEAT_W'(desc_r.e >> 3) + BEAT_W'(desc_r.e[2:0] != '0);
     o_rcv_job.row_len       = row_len_r;
     o_rcv_job.z             = desc_r.z;
     o_rcv_job.words         = words;
@@ -513,8 +561,8 @@ module sop_ldpc_host_setup
     o_rcv_job.fill_start    = fill_start_r;
     o_rcv_job.fill_end      = fill_end_r;
     o_rcv_job.fill_end_pos  = fill_end_pos_r;
-    o_rcv_job.row_start     = row_start_r;
-    o_rcv_job.row_start_pos = row_start_pos_r;
+    o_rcv_job.row_start     = row_start;
+    o_rcv_job.row_start_pos = row_start_pos;
 
     o_load_cfg.base         = desc_r.region;
     o_load_cfg.z            = desc_r.z;
@@ -557,7 +605,7 @@ module sop_ldpc_host_setup
       o_bad
   ));
   a_steps_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) steps_r <= 5'd16);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steps_r <= STEP_W'(LONG_STEPS));
 `endif
 
 endmodule
