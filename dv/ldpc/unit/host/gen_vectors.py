@@ -1,22 +1,18 @@
 #!/usr/bin/env python3
-"""Write descriptor vectors for the sop_ldpc_host unit testbench.
-
-Every expected value is worked out here with plain integer arithmetic. Row starts come
-from walking the circular buffer position by position, and where Ncb equals N they are
-also checked against py3gpp's own bit selection.
-"""
+"""Write descriptors and their expected setup values for the sop_ldpc_host unit testbench."""
 
 import argparse
 import random
 
 import numpy as np
 from py3gpp.nrDLSCHInfo import getZarray
-from py3gpp.nrRateMatchLDPC import _rateMatch
+from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 
 E_MAX = 131064
 HARQ_WORDS = 8192
 QM_LIST = (2, 4, 6, 8)
 CRC_BITS = (0, 16, 24, 24)
+MODULATION = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 K0_FACTOR = {0: (0, 17, 33, 56), 1: (0, 13, 25, 43)}
 ROWS = 8
 
@@ -103,24 +99,27 @@ def rejected(d, lanes, harq_words):
 
 
 def row_starts(d):
-    """Circular-buffer position of e-index r * E/Qm, by walking the buffer."""
-    k, n, fill_start, fill_end, _, _ = derived(d)
+    """Circular-buffer position of e-index r * E/Qm, by walking the buffer.
+
+    Where Ncb equals N the walk is checked against py3gpp's own bit selection.
+    """
+    _, n, fill_start, fill_end, _, _ = derived(d)
     k0 = (K0_FACTOR[d.bg2][d.rv] * d.ncb // n) * d.z
     usable = [p for p in range(d.ncb) if not fill_start <= p < fill_end]
     first = next((i for i, p in enumerate(usable) if p >= k0), 0)
     row_len = d.e // d.qm
     starts = [usable[(first + r * row_len) % len(usable)] for r in range(d.qm)]
     if d.ncb == n:
-        starts_py3gpp = py3gpp_row_starts(d, k, n, fill_start, fill_end, k0)
+        starts_py3gpp = py3gpp_row_starts(d, n, fill_start, fill_end)
         assert starts == starts_py3gpp, (vars(d), starts, starts_py3gpp)
     return starts
 
 
-def py3gpp_row_starts(d, k, n, fill_start, fill_end, k0):
-    """py3gpp selects bits from a codeword; a codeword of position numbers gives the map."""
+def py3gpp_row_starts(d, n, fill_start, fill_end):
+    """py3gpp selects bits from a codeword, so a codeword of position numbers gives the map."""
     codeword = np.arange(n)
     codeword[fill_start:fill_end] = -1
-    selected = _rateMatch(codeword, d.e, k0, n, d.qm)
+    selected = nrRateMatchLDPC(codeword[:, None], d.e, d.rv, MODULATION[d.qm], 1)
     # after the bit interleaver soft bit t = r is the first e-index of row r
     return [int(selected[r]) for r in range(d.qm)]
 
@@ -223,7 +222,7 @@ def phase_derived(w, rng):
     # every rv with k0 inside the fillers, E above Ncb - F, Ncb below N
     for bg2 in (0, 1):
         for rv in range(4):
-            z = rng.choice([s for s in top_sizes(lanes) if s >= 8])
+            z = rng.choice([s for s in sizes_up_to(lanes) if s >= 8])
             k = kb_of(bg2) * z
             n = n_of(bg2, z)
             kp = (8 if bg2 else 19) * z - 3
@@ -255,10 +254,6 @@ def phase_derived(w, rng):
                        layers=4, iter_max=1, region=0)
         w.add(d)
     w.end_phase("derived")
-
-
-def top_sizes(lanes):
-    return [z for z in sizes_up_to(lanes) if z >= 4]
 
 
 def phase_reject(w, rng):
