@@ -95,7 +95,6 @@ module sop_ldpc_host_regs
   logic w_fire;
   logic aw_clk;
   logic w_clk;
-  logic b_clk;
   logic write;
   logic write_mapped;
   // only the low bits and bit 31 are writable anywhere in the map
@@ -137,6 +136,7 @@ module sop_ldpc_host_regs
       aw_full_r <= 1'b0;
       w_full_r  <= 1'b0;
       b_valid_r <= 1'b0;
+      b_resp_r  <= OKAY;
     end else begin
       if (aw_fire) begin
         aw_full_r <= 1'b1;
@@ -150,6 +150,7 @@ module sop_ldpc_host_regs
       end
       if (write) begin
         b_valid_r <= 1'b1;
+        b_resp_r  <= write_mapped ? OKAY : SLVERR;
       end else if (i_axil_bready) begin
         b_valid_r <= 1'b0;
       end
@@ -177,17 +178,6 @@ module sop_ldpc_host_regs
   always_ff @(posedge w_clk) begin
     w_data_r <= i_axil_wdata;
     w_strb_r <= i_axil_wstrb;
-  end
-
-  sop_clock_gate u_b_gate (
-      .i_clk    (i_clk),
-      .i_en     (write),
-      .i_test_en(1'b0),
-      .o_clk    (b_clk)
-  );
-
-  always_ff @(posedge b_clk) begin
-    b_resp_r <= write_mapped ? OKAY : SLVERR;
   end
 
   // read-only offsets ignore writes
@@ -278,16 +268,22 @@ module sop_ldpc_host_regs
     end
   end
 
+  // the read data clears in reset, so the bus outputs are known after it
   sop_clock_gate u_r_gate (
       .i_clk    (i_clk),
-      .i_en     (read),
+      .i_en     (read || !i_rst_n),
       .i_test_en(1'b0),
       .o_clk    (r_clk)
   );
 
   always_ff @(posedge r_clk) begin
-    r_data_r <= read_value;
-    r_resp_r <= read_mapped ? OKAY : SLVERR;
+    if (!i_rst_n) begin
+      r_data_r <= '0;
+      r_resp_r <= OKAY;
+    end else begin
+      r_data_r <= read_value;
+      r_resp_r <= read_mapped ? OKAY : SLVERR;
+    end
   end
 
   assign o_axil_bvalid = i_rst_n && b_valid_r;
