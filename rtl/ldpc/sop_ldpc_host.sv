@@ -249,7 +249,9 @@ module sop_ldpc_host
     end else begin
       if (i_job_tvalid && o_job_tready) begin
         beat1_next_r <= !beat1_next_r;
-        beat0_tag_r  <= i_job_tdata[TAG_W-1:0];
+      end
+      if (i_job_tvalid && o_job_tready && !beat1_next_r) begin
+        beat0_tag_r <= i_job_tdata[TAG_W-1:0];
       end
       if (accepted) begin
         pending_tag_r[pending_wr_r] <= beat0_tag_r;
