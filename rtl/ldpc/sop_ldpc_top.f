@@ -9,6 +9,10 @@ rtl/ldpc/sop_ldpc_core_replay.sv
 rtl/ldpc/sop_ldpc_graph.sv
 rtl/ldpc/sop_ldpc_harq.sv
 rtl/ldpc/sop_ldpc_host.sv
+rtl/ldpc/sop_ldpc_host_regs.sv
+rtl/ldpc/sop_ldpc_host_result.sv
+rtl/ldpc/sop_ldpc_host_seq.sv
+rtl/ldpc/sop_ldpc_host_setup.sv
 rtl/ldpc/sop_ldpc_lanes.sv
 rtl/ldpc/sop_ldpc_output.sv
 rtl/ldpc/sop_ldpc_output_crc.sv
