@@ -20,8 +20,69 @@ BUDGET = {
 }
 
 
+# standard cells per unit of the LDPC decoder, as budgeted in its design manual
+LDPC_BUDGET = {
+    "sop_ldpc_host": 5000,
+    "sop_ldpc_ratercv": 3000,
+    "sop_ldpc_harq": 3000,
+    "sop_ldpc_graph": 5000,
+    "sop_ldpc_shift": 50000,
+    "sop_ldpc_lanes": 87000,
+    "sop_ldpc_core": 4000,
+    "sop_ldpc_output": 3000,
+    "sop_ldpc_top": 0,
+}
+
+
+def slack_line(sta):
+    slack = re.search(r"^worst setup slack: (-?[\d.]+) ps", sta.read_text(), re.M)
+    if not slack:
+        sys.exit(f"{sta}: no worst setup slack line")
+    print(f"worst setup slack at the slow corner: {slack.group(1)} ps")
+
+
+def main_ldpc(build):
+    stat = build / "reports/asap7/soursop_ldpc/base/synth_stat.txt"
+    text = stat.read_text()
+    # every kept module has its own section; its cell count excludes its submodules
+    sections = re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== )", text, re.M | re.S)
+    if not sections:
+        sys.exit(f"{stat}: no module sections")
+    per_unit = dict.fromkeys(LDPC_BUDGET, 0)
+    macros = 0
+    for name, body in sections:
+        if name == "design hierarchy":
+            continue
+        total = re.search(r"^\s+(\d+)\s+\S+\s+cells$", body, re.M)
+        if not total:
+            sys.exit(f"{stat}: no cell count for {name}")
+        own_macros = sum(
+            int(count) for count, cell in re.findall(r"^\s+(\d+)\s+\S+\s+(\S+)$", body, re.M)
+            if cell.startswith(MACROS)
+        )
+        macros += own_macros
+        path = name.partition("$")[2]
+        parts = path.split(".")
+        unit = "sop_ldpc_" + parts[1].removeprefix("u_") if len(parts) > 1 else "sop_ldpc_top"
+        if unit not in per_unit:
+            sys.exit(f"{stat}: module {name} belongs to no budgeted unit")
+        per_unit[unit] += int(total.group(1)) - own_macros
+    if macros == 0:
+        sys.exit(f"{stat}: no macro cells found")
+    for unit, cells in per_unit.items():
+        over = "  over budget" if cells > LDPC_BUDGET[unit] else ""
+        print(f"cells {unit:16s} {cells:7d} budget {LDPC_BUDGET[unit]:7d}{over}")
+    print(f"macros: {macros}")
+    total = sum(per_unit.values())
+    print(f"standard cells outside macros: {total} (budget {sum(LDPC_BUDGET.values())}, target under 165000)")
+    slack_line(build / "sta.log")
+
+
 def main():
     build = Path(sys.argv[1])
+    if len(sys.argv) > 2 and sys.argv[2] == "ldpc":
+        main_ldpc(build)
+        return
     stat = build / "reports/asap7/soursop/base/synth_stat.txt"
     sta = build / "sta.log"
     text = stat.read_text()

@@ -89,7 +89,7 @@ A descriptor is rejected when any of the following holds:
 - KP > K or KP <= L,
 - QM is not 2, 4, 6 or 8,
 - E = 0, E > 131,064 or E is not a multiple of QM,
-- NCB <= FE or NCB > N,
+- NCB <= FE, NCB > N or NCB − F < 32,
 - LAYERS < 4, or LAYERS above 46 (base graph 1) or 42 (base graph 2),
 - ITER_MAX = 0,
 - REGION + ceil(NCB/Z)·W > HARQ_WORDS.

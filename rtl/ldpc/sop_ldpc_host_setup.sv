@@ -63,6 +63,9 @@ module sop_ldpc_host_setup
     ST_DONE
   } state_e;
 
+  // one row run covers up to 32 positions and may wrap only once
+  localparam int MODULUS_MIN = 32;
+
   // register groups, each written in one step through its own clock gate
   localparam int G_BEAT0 = 0;
   localparam int G_BEAT1 = 1;
@@ -529,7 +532,7 @@ module sop_ldpc_host_setup
       || desc_r.kp > k_r || desc_r.kp <= KP_W'(crc_bits)
       || !(desc_r.qm inside {4'd2, 4'd4, 4'd6, 4'd8})
       || desc_r.e == '0 || int'(desc_r.e) > E_MAX || e_rest_r
-      || desc_r.ncb <= fill_end_r || desc_r.ncb > n_r
+      || desc_r.ncb <= fill_end_r || desc_r.ncb > n_r || modulus_r < NCB_W'(MODULUS_MIN)
       || int'(desc_r.layers) < LAYERS_MIN || 7'(desc_r.layers) > layers_max
       || desc_r.iter_max == '0
       || int'(region_end_r) > HARQ_WORDS;

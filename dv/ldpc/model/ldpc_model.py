@@ -163,7 +163,7 @@ def reject_reasons(desc, lanes=384, harq_words=HARQ_WORDS):
     code = derive(desc)
     if desc.kp > code.k:
         reasons.append("kp_large")
-    if desc.ncb <= code.fill_end or desc.ncb > code.n:
+    if desc.ncb <= code.fill_end or desc.ncb > code.n or desc.ncb - code.fillers < 32:
         reasons.append("ncb")
     if desc.region + code.region_words > harq_words:
         reasons.append("region")

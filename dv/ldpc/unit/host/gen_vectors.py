@@ -82,7 +82,7 @@ def derived(d):
 
 
 def rejected(d, lanes, harq_words):
-    k, n, _, fill_end, _, size = derived(d)
+    k, n, fill_start, fill_end, _, size = derived(d)
     layers_max = 42 if d.bg2 else 46
     rules = [
         lifting_set(d.z) is None or d.z > lanes,
@@ -90,7 +90,7 @@ def rejected(d, lanes, harq_words):
         d.kp <= CRC_BITS[d.crc],
         d.qm not in QM_LIST,
         d.e == 0 or d.e > E_MAX or (d.qm in QM_LIST and d.e % d.qm != 0),
-        d.ncb <= fill_end or d.ncb > n,
+        d.ncb <= fill_end or d.ncb > n or d.ncb - (fill_end - fill_start) < 32,
         d.layers < 4 or d.layers > layers_max,
         d.iter_max == 0,
         d.region + size > harq_words,
