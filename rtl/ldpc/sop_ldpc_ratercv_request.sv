@@ -1,0 +1,282 @@
+module sop_ldpc_ratercv_request
+  import sop_ldpc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // the job at its start gives the row starts, the held job the geometry, the rest is for the stream side
+    // verilator lint_off UNUSEDSIGNAL
+    input logic     i_start,
+    input rcv_job_t i_job,
+    input rcv_job_t i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // row runs
+    input  logic                             i_run_valid,
+    output logic                             o_run_take,
+    output logic                             o_run_release,
+    input  logic [           2:0]            i_run_row,
+    input  logic [           5:0]            i_run_len,
+    input  logic                             i_run_last,
+    input  logic [HARQ_LANES-1:0][LLR_W-1:0] i_run_data,
+
+    // combine requests
+    output logic      o_req_valid,
+    input  logic      i_req_ready,
+    output harq_req_t o_req
+);
+
+  localparam int RUN_W = 6;
+  localparam int RUN_MAX = 32;
+
+  // circular-buffer position of the next e-index of every row
+  cbpos_t    [       QM_MAX-1:0]            cursor_pos_r;
+  logic      [       QM_MAX-1:0][NCB_W-1:0] cursor_r;
+
+  // per-job constants
+  logic      [          Z_W-1:0]            fill_end_rem_col_r;
+  logic      [        NCB_W-1:0]            fill_end_rem_ncb_r;
+  logic                                     wrap_to_fill_end_r;
+  logic                                     fill_valid_r;
+  logic                                     setup_r;
+
+  // run being cut
+  logic                                     busy_r;
+  logic      [              2:0]            row_r;
+  logic                                     last_run_r;
+  logic      [        NCB_W-1:0]            pos_r;
+  logic      [        COL_W-1:0]            col_r;
+  logic      [       LANE_W-1:0]            lane_r;
+  logic      [          Z_W-1:0]            rem_col_r;
+  logic      [        NCB_W-1:0]            rem_fill_r;
+  logic      [        NCB_W-1:0]            rem_ncb_r;
+  logic                                     fill_ahead_r;
+  logic      [        RUN_W-1:0]            left_r;
+  logic      [        RUN_W-1:0]            offset_r;
+
+  // segment of the run inside one HARQ word
+  logic      [        RUN_W-1:0]            len_word;
+  logic      [        RUN_W-1:0]            len_col;
+  logic      [        RUN_W-1:0]            len_fill;
+  logic      [        RUN_W-1:0]            len_ncb;
+  logic      [        RUN_W-1:0]            len;
+  logic                                     hit_ncb;
+  logic                                     hit_fill;
+  logic                                     hit_col;
+  logic                                     emit;
+  logic                                     finish;
+  logic                                     out_free;
+
+  logic      [        NCB_W-1:0]            pos_nxt;
+  logic      [        COL_W-1:0]            col_nxt;
+  logic      [       LANE_W-1:0]            lane_nxt;
+  logic      [          Z_W-1:0]            rem_col_nxt;
+  logic      [        NCB_W-1:0]            rem_fill_nxt;
+  logic      [        NCB_W-1:0]            rem_ncb_nxt;
+  logic                                     fill_ahead_nxt;
+
+  // next run, loaded from its row's cursor
+  logic      [        NCB_W-1:0]            load_pos;
+  cbpos_t                                   load_cbpos;
+
+  logic      [              4:0]            start_lane;
+  logic      [              4:0]            rotation;
+  logic      [   HARQ_LANES-1:0]            mask;
+  logic      [   HARQ_LANES-1:0][LLR_W-1:0] rotated;
+  logic      [REGION_WORD_W-1:0]            word;
+
+  logic                                     req_valid_r;
+  harq_req_t                                req_r;
+
+  function automatic logic [RUN_W-1:0] cap(input logic [NCB_W-1:0] value);
+    return (value > NCB_W'(RUN_MAX)) ? RUN_W'(RUN_MAX) : value[RUN_W-1:0];
+  endfunction
+
+  function automatic logic [RUN_W-1:0] min2(input logic [RUN_W-1:0] a, input logic [RUN_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= 1'b0;
+    end else begin
+      setup_r <= i_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup_r) begin
+      fill_end_rem_col_r <= i_cfg.z - i_cfg.fill_end_pos.lane;
+      fill_end_rem_ncb_r <= i_cfg.ncb - i_cfg.fill_end;
+      wrap_to_fill_end_r <= i_cfg.fill_start == '0;
+      fill_valid_r       <= i_cfg.fill_start != i_cfg.fill_end;
+    end
+  end
+
+  // segment length
+  assign len_word = RUN_W'(RUN_MAX) - RUN_W'(lane_r[4:0]);
+  assign len_col = cap(NCB_W'(rem_col_r));
+  assign len_fill = fill_ahead_r ? cap(rem_fill_r) : RUN_W'(RUN_MAX);
+  assign len_ncb = cap(rem_ncb_r);
+  assign len = min2(min2(left_r, len_word), min2(min2(len_col, len_fill), len_ncb));
+
+  assign hit_ncb = rem_ncb_r == NCB_W'(len);
+  assign hit_fill = fill_ahead_r && rem_fill_r == NCB_W'(len);
+  assign hit_col = rem_col_r == Z_W'(len);
+
+  assign out_free = !req_valid_r || i_req_ready;
+  assign emit = busy_r && out_free;
+  assign finish = emit && left_r == len;
+  assign o_run_take = i_run_valid && (!busy_r || finish);
+  assign o_run_release = finish;
+
+  // wrap at NCB goes before the filler skip, and both before the column step
+  always_comb begin
+    pos_nxt        = pos_r + NCB_W'(len);
+    col_nxt        = col_r;
+    lane_nxt       = lane_r + LANE_W'(len);
+    rem_col_nxt    = rem_col_r - Z_W'(len);
+    rem_fill_nxt   = rem_fill_r - NCB_W'(len);
+    rem_ncb_nxt    = rem_ncb_r - NCB_W'(len);
+    fill_ahead_nxt = fill_ahead_r;
+    if ((hit_ncb && wrap_to_fill_end_r) || (!hit_ncb && hit_fill)) begin
+      pos_nxt        = i_cfg.fill_end;
+      col_nxt        = i_cfg.fill_end_pos.col;
+      lane_nxt       = i_cfg.fill_end_pos.lane;
+      rem_col_nxt    = fill_end_rem_col_r;
+      rem_fill_nxt   = '0;
+      rem_ncb_nxt    = fill_end_rem_ncb_r;
+      fill_ahead_nxt = 1'b0;
+    end else if (hit_ncb) begin
+      pos_nxt        = '0;
+      col_nxt        = '0;
+      lane_nxt       = '0;
+      rem_col_nxt    = i_cfg.z;
+      rem_fill_nxt   = i_cfg.fill_start;
+      rem_ncb_nxt    = i_cfg.ncb;
+      fill_ahead_nxt = fill_valid_r;
+    end else if (hit_col) begin
+      col_nxt     = col_r + 1'b1;
+      lane_nxt    = '0;
+      rem_col_nxt = i_cfg.z;
+    end
+  end
+
+  assign load_pos   = cursor_r[i_run_row];
+  assign load_cbpos = cursor_pos_r[i_run_row];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      busy_r <= 1'b0;
+    end else if (o_run_take) begin
+      busy_r <= 1'b1;
+    end else if (finish) begin
+      busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_run_take) begin
+      row_r        <= i_run_row;
+      last_run_r   <= i_run_last;
+      pos_r        <= load_pos;
+      col_r        <= load_cbpos.col;
+      lane_r       <= load_cbpos.lane;
+      rem_col_r    <= i_cfg.z - load_cbpos.lane;
+      rem_fill_r   <= i_cfg.fill_start - load_pos;
+      rem_ncb_r    <= i_cfg.ncb - load_pos;
+      fill_ahead_r <= fill_valid_r && load_pos < i_cfg.fill_start;
+      left_r       <= i_run_len;
+      offset_r     <= '0;
+    end else if (emit) begin
+      pos_r        <= pos_nxt;
+      col_r        <= col_nxt;
+      lane_r       <= lane_nxt;
+      rem_col_r    <= rem_col_nxt;
+      rem_fill_r   <= rem_fill_nxt;
+      rem_ncb_r    <= rem_ncb_nxt;
+      fill_ahead_r <= fill_ahead_nxt;
+      left_r       <= left_r - len;
+      offset_r     <= offset_r + len;
+    end
+  end
+
+  // row cursors, written back when a run ends
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int row = 0; row < QM_MAX; row++) begin
+        cursor_r[row]     <= i_job.row_start[row];
+        cursor_pos_r[row] <= i_job.row_start_pos[row];
+      end
+    end else if (finish) begin
+      cursor_r[row_r]          <= pos_nxt;
+      cursor_pos_r[row_r].col  <= col_nxt;
+      cursor_pos_r[row_r].lane <= lane_nxt;
+    end
+  end
+
+  // lane k of the word takes value k - start + offset of the run
+  assign start_lane = lane_r[4:0];
+  assign rotation = offset_r[4:0] - start_lane;
+  assign mask = ({HARQ_LANES{1'b1}} << start_lane) & ~({HARQ_LANES{1'b1}} << (RUN_W'(start_lane) + len));
+  assign word = REGION_WORD_W'(col_r * i_cfg.words) + REGION_WORD_W'(lane_r[LANE_W-1:5]);
+
+  for (genvar lane = 0; lane < HARQ_LANES; lane++) begin : g_rotate
+    assign rotated[lane] = i_run_data[5'(lane)+rotation];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      req_valid_r <= 1'b0;
+    end else if (out_free) begin
+      req_valid_r <= emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      req_r.last <= last_run_r && finish;
+      req_r.word <= word;
+      req_r.mask <= mask;
+      req_r.data <= rotated;
+    end
+  end
+
+  assign o_req_valid = req_valid_r;
+  assign o_req = req_r;
+
+`ifndef SYNTHESIS
+  logic [2:0] expect_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      expect_row_r <= '0;
+    end else if (o_run_take) begin
+      expect_row_r <= ({1'b0, expect_row_r} == i_cfg.qm - 1'b1) ? 3'd0 : expect_row_r + 1'b1;
+    end
+  end
+
+  // runs arrive row by row, and a cursor never leaves the circular buffer or enters the fillers
+  a_run_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_take |-> i_run_row == expect_row_r);
+  a_run_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_run_take |-> i_run_len != '0 && i_run_len <= RUN_W'(RUN_MAX));
+  a_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r |-> pos_r < i_cfg.ncb && lane_r < LANE_W'(i_cfg.z)
+        && 32'(col_r) * 32'(i_cfg.z) + 32'(lane_r) == 32'(pos_r));
+  a_not_filler :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && fill_valid_r |-> !(pos_r >= i_cfg.fill_start && pos_r < i_cfg.fill_end));
+  a_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> len != '0 && 32'(start_lane) + 32'(len) <= HARQ_LANES);
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ));
+`endif
+
+endmodule
