@@ -27,6 +27,8 @@ module sop_ldpc_harq
   localparam int ADDR_W = $clog2(HARQ_WORDS);
   localparam int BANK_DEPTH = HARQ_WORDS / 2;
   localparam int BANK_ADDR_W = ADDR_W - 1;
+  localparam logic signed [LLR_W:0] SUM_MAX = (LLR_W + 1)'(HARQ_MAX);
+  localparam logic signed [LLR_W:0] SUM_MIN = -SUM_MAX;
 
   typedef logic [HARQ_LANES-1:0][LLR_W-1:0] word_t;
 
@@ -37,25 +39,24 @@ module sop_ldpc_harq
   logic  [REGION_WORD_W-1:0]                  words_r;
   logic                                       last_written_r;
   logic                                       done_r;
-  logic                                       accept;
 
   // accepted request, waiting for its bank
+  logic                                       accept;
   logic                                       a_valid_r;
   logic  [       ADDR_W-1:0]                  a_addr_r;
-  logic                                       a_first_r;
+  logic  [REGION_WORD_W-1:0]                  a_word_r;
   logic  [   HARQ_LANES-1:0]                  a_mask_r;
   word_t                                      a_data_r;
   logic                                       a_last_r;
   logic                                       a_bank;
   logic                                       issue;
-  logic                                       issue_read;
   logic                                       issue_late;
   logic                                       first;
 
   // read data returns, sum with forwarding
   logic                                       c1_valid_r;
   logic  [       ADDR_W-1:0]                  c1_addr_r;
-  logic                                       c1_first_r;
+  logic                                       c1_first;
   logic  [   HARQ_LANES-1:0]                  c1_mask_r;
   word_t                                      c1_data_r;
   logic                                       c1_last_r;
@@ -102,9 +103,6 @@ module sop_ldpc_harq
   logic  [              1:0][BANK_ADDR_W-1:0] bank_addr;
   word_t [              1:0]                  bank_wr_data;
   word_t [              1:0]                  bank_rd_data;
-
-  localparam logic signed [LLR_W:0] SUM_MAX = (LLR_W + 1)'(HARQ_MAX);
-  localparam logic signed [LLR_W:0] SUM_MIN = -SUM_MAX;
 
   function automatic logic [LLR_W-1:0] saturate(input logic signed [LLR_W:0] value);
     if (value > SUM_MAX) begin
@@ -168,10 +166,10 @@ module sop_ldpc_harq
   // the late slot keeps a bank at one request every two cycles whatever the order of the banks,
   // the early one is taken when the loader holds the late one, and never beside a late write of
   // the request ahead because the write port takes one word a cycle
-  assign issue = a_valid_r && (a_first_r || !busy_now[a_bank]) && (free_late[a_bank] || free_early[a_bank]);
+  assign issue = a_valid_r && !busy_now[a_bank] && (free_late[a_bank] || free_early[a_bank]);
   assign issue_late = free_late[a_bank];
-  assign issue_read = issue && !a_first_r;
 
+  // the accept register lets the rate recovery run a request ahead of a bank stall
   assign o_req_ready = i_rst_n && active_r && (!a_valid_r || issue);
   assign accept = i_req_valid && o_req_ready;
 
@@ -187,11 +185,11 @@ module sop_ldpc_harq
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      a_addr_r  <= ADDR_W'(base_r + REGION_W'(i_req.word));
-      a_first_r <= new_r && first;
-      a_mask_r  <= i_req.mask;
-      a_data_r  <= i_req.data;
-      a_last_r  <= i_req.last;
+      a_addr_r <= ADDR_W'(base_r + REGION_W'(i_req.word));
+      a_word_r <= i_req.word;
+      a_mask_r <= i_req.mask;
+      a_data_r <= i_req.data;
+      a_last_r <= i_req.last;
     end
   end
 
@@ -210,14 +208,16 @@ module sop_ldpc_harq
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      c1_addr_r  <= a_addr_r;
-      c1_first_r <= a_first_r;
-      c1_mask_r  <= a_mask_r;
-      c1_data_r  <= a_data_r;
-      c1_last_r  <= a_last_r;
-      c1_late_r  <= issue_late;
+      c1_addr_r <= a_addr_r;
+      c1_mask_r <= a_mask_r;
+      c1_data_r <= a_data_r;
+      c1_last_r <= a_last_r;
+      c1_late_r <= issue_late;
     end
   end
+
+  // for new data the first request to a word sees zeros in place of the stored word
+  assign c1_first = new_r && first;
 
   // an older request still ahead of its write back is newer than what the bank returned
   always_comb begin
@@ -236,13 +236,13 @@ module sop_ldpc_harq
     logic signed [LLR_W:0] total;
 
     assign addend = {c1_data_r[lane][LLR_W-1], c1_data_r[lane]};
-    assign previous = c1_first_r ? '0 : {stored[lane][LLR_W-1], stored[lane]};
+    assign previous = c1_first ? '0 : {stored[lane][LLR_W-1], stored[lane]};
     assign total = addend + previous;
 
     always_comb begin
       if (c1_mask_r[lane]) begin
         sum[lane] = saturate(total);
-      end else if (c1_first_r) begin
+      end else if (c1_first) begin
         sum[lane] = '0;
       end else begin
         sum[lane] = stored[lane];
@@ -266,7 +266,7 @@ module sop_ldpc_harq
 
   // bank ports: loader, write back, combine read, zero fill
   for (genvar bank = 0; bank < 2; bank++) begin : g_port
-    assign zero_grant[bank] = zero_valid[bank] && !busy_now[bank] && !(issue_read && a_bank == 1'(bank));
+    assign zero_grant[bank] = zero_valid[bank] && !busy_now[bank] && !(issue && a_bank == 1'(bank));
 
     always_comb begin
       bank_en[bank]      = 1'b1;
@@ -279,7 +279,7 @@ module sop_ldpc_harq
         bank_wr[bank]      = 1'b1;
         bank_addr[bank]    = write_addr[ADDR_W-1:1];
         bank_wr_data[bank] = write_value;
-      end else if (issue_read && a_bank == 1'(bank)) begin
+      end else if (issue && a_bank == 1'(bank)) begin
         bank_addr[bank] = a_addr_r[ADDR_W-1:1];
       end else if (zero_grant[bank]) begin
         bank_wr[bank] = 1'b1;
@@ -318,19 +318,19 @@ module sop_ldpc_harq
   sop_ldpc_harq_touch #(
       .ADDR_W(ADDR_W)
   ) u_touch (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_comb_start),
-      .i_base      (ADDR_W'(i_comb_base)),
-      .i_words     (i_comb_words),
-      .i_fill      (active_r && new_r),
-      .i_check     (accept),
-      .i_check_word(i_req.word),
-      .o_first     (first),
-      .o_zero_valid(zero_valid),
-      .o_zero_addr (zero_addr),
-      .i_zero_grant(zero_grant),
-      .o_done      (zero_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_comb_start),
+      .i_base       (ADDR_W'(i_comb_base)),
+      .i_words      (i_comb_words),
+      .i_fill       (active_r && new_r),
+      .i_lookup     (issue && new_r),
+      .i_lookup_word(a_word_r),
+      .o_first      (first),
+      .o_zero_valid (zero_valid),
+      .o_zero_addr  (zero_addr),
+      .i_zero_grant (zero_grant),
+      .o_done       (zero_done)
   );
 
   sop_ldpc_harq_load #(
@@ -389,7 +389,7 @@ module sop_ldpc_harq
         {
           load_read && load_bank == 1'(bank),
           write && write_bank == 1'(bank),
-          issue_read && a_bank == 1'(bank),
+          issue && a_bank == 1'(bank),
           zero_grant[bank]
         }
     ));

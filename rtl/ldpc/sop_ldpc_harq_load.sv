@@ -71,9 +71,10 @@ module sop_ldpc_harq_load
   logic      [     COL_W-1:0]            l2_col_r;
   logic      [   GROUP_W-1:0]            l2_group_r;
   logic      [    ADDR_W-1:0]            l2_addr_r;
-  logic      [HARQ_LANES-1:0]            l2_used_r;
-  logic      [HARQ_LANES-1:0]            l2_filler_r;
-  logic      [HARQ_LANES-1:0]            l2_inside_r;
+  logic      [   COUNT_W-1:0]            l2_below_z_r;
+  logic      [   COUNT_W-1:0]            l2_below_kp_r;
+  logic      [   COUNT_W-1:0]            l2_below_k_r;
+  logic      [   COUNT_W-1:0]            l2_below_ncb_r;
 
   // read data returns
   logic                                  l3_valid_r;
@@ -82,9 +83,13 @@ module sop_ldpc_harq_load
   logic                                  l3_punctured_r;
   logic      [     COL_W-1:0]            l3_col_r;
   logic      [   GROUP_W-1:0]            l3_group_r;
-  logic      [HARQ_LANES-1:0]            l3_used_r;
-  logic      [HARQ_LANES-1:0]            l3_filler_r;
-  logic      [HARQ_LANES-1:0]            l3_inside_r;
+  logic      [   COUNT_W-1:0]            l3_below_z_r;
+  logic      [   COUNT_W-1:0]            l3_below_kp_r;
+  logic      [   COUNT_W-1:0]            l3_below_k_r;
+  logic      [   COUNT_W-1:0]            l3_below_ncb_r;
+  logic      [HARQ_LANES-1:0]            used;
+  logic      [HARQ_LANES-1:0]            filler;
+  logic      [HARQ_LANES-1:0]            in_region;
   logic      [HARQ_LANES-1:0][LLR_W-1:0] data;
 
   logic                                  out_valid_r;
@@ -195,18 +200,20 @@ module sop_ldpc_harq_load
     l2_col_r       <= lc_col_r;
     l2_group_r     <= lc_group_r;
     l2_addr_r      <= lc_addr_r;
-    l2_used_r      <= thermometer(lc_below_z_r);
-    l2_filler_r    <= thermometer(lc_below_k_r) & ~thermometer(lc_below_kp_r);
-    l2_inside_r    <= thermometer(lc_below_ncb_r);
+    l2_below_z_r   <= lc_below_z_r;
+    l2_below_kp_r  <= lc_below_kp_r;
+    l2_below_k_r   <= lc_below_k_r;
+    l2_below_ncb_r <= lc_below_ncb_r;
 
     l3_bank_r      <= l2_addr_r[0];
     l3_last_r      <= l2_last_r;
     l3_punctured_r <= l2_punctured_r;
     l3_col_r       <= l2_col_r;
     l3_group_r     <= l2_group_r;
-    l3_used_r      <= l2_used_r;
-    l3_filler_r    <= l2_filler_r;
-    l3_inside_r    <= l2_inside_r;
+    l3_below_z_r   <= l2_below_z_r;
+    l3_below_kp_r  <= l2_below_kp_r;
+    l3_below_k_r   <= l2_below_k_r;
+    l3_below_ncb_r <= l2_below_ncb_r;
   end
 
   // reads three and two cycles ahead
@@ -219,6 +226,9 @@ module sop_ldpc_harq_load
 
   // fillers go first, then the punctured columns and positions past NCB
   assign data = i_bank_data[l3_bank_r];
+  assign used = thermometer(l3_below_z_r);
+  assign filler = thermometer(l3_below_k_r) & ~thermometer(l3_below_kp_r);
+  assign in_region = thermometer(l3_below_ncb_r);
 
   always_ff @(posedge i_clk) begin
     if (l3_valid_r) begin
@@ -226,11 +236,11 @@ module sop_ldpc_harq_load
       out_r.col   <= l3_col_r;
       out_r.group <= l3_group_r;
       for (int lane = 0; lane < HARQ_LANES; lane++) begin
-        if (!l3_used_r[lane]) begin
+        if (!used[lane]) begin
           out_r.data[lane] <= '0;
-        end else if (l3_filler_r[lane]) begin
+        end else if (filler[lane]) begin
           out_r.data[lane] <= APP_W'(APP_MAX);
-        end else if (l3_punctured_r || !l3_inside_r[lane]) begin
+        end else if (l3_punctured_r || !in_region[lane]) begin
           out_r.data[lane] <= '0;
         end else begin
           out_r.data[lane] <= {{(APP_W - LLR_W) {data[lane][LLR_W-1]}}, data[lane]};

@@ -31,7 +31,9 @@ module sop_ldpc_ratercv
   // job state
   logic                                  active_r;
   logic                                  drop_r;
-  rcv_job_t                              job_r;
+  logic      [      QM_W-1:0]            qm_r;
+  logic      [ ROW_LEN_W-1:0]            row_len_r;
+  logic      [    BEAT_W-1:0]            beats_r;
   logic                                  stream_open_r;
   logic                                  data_done_r;
   logic      [    BEAT_W-1:0]            beat_count_r;
@@ -68,7 +70,7 @@ module sop_ldpc_ratercv
 
   // a TLAST before the last beat is followed by zero beats up to the packet length
   assign beat_valid = active_r && !drop_r && !data_done_r && (stream_open_r ? port_take : 1'b1);
-  assign beat_final = beat_count_r == job_r.beats - 1'b1;
+  assign beat_final = beat_count_r == beats_r - 1'b1;
 
   for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_beat
     assign beat[lane] = stream_open_r ? i_llr_tdata[8*lane+:LLR_W] : '0;
@@ -120,7 +122,9 @@ module sop_ldpc_ratercv
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      job_r <= i_job;
+      qm_r      <= i_job.qm;
+      row_len_r <= i_job.row_len;
+      beats_r   <= i_job.beats;
     end
   end
 
@@ -131,8 +135,8 @@ module sop_ldpc_ratercv
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (start),
-      .i_qm         (job_r.qm),
-      .i_row_len    (job_r.row_len),
+      .i_qm         (qm_r),
+      .i_row_len    (row_len_r),
       .i_beat_valid (beat_valid),
       .o_beat_ready (beat_ready),
       .i_beat       (beat),
@@ -151,7 +155,6 @@ module sop_ldpc_ratercv
       .i_rst_n      (i_rst_n),
       .i_start      (start),
       .i_job        (i_job),
-      .i_cfg        (job_r),
       .i_run_valid  (run_valid),
       .o_run_take   (run_take),
       .o_run_release(run_release),
@@ -184,7 +187,7 @@ module sop_ldpc_ratercv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !active_r);
   a_beats_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_valid && beat_ready |-> beat_count_r < job_r.beats);
+    beat_valid && beat_ready |-> beat_count_r < beats_r);
 `endif
 
 endmodule

@@ -4,11 +4,10 @@ module sop_ldpc_ratercv_request
     input logic i_clk,
     input logic i_rst_n,
 
-    // the job at its start gives the row starts, the held job the geometry, the rest is for the stream side
+    // only the geometry and the row starts of the job are taken here
     // verilator lint_off UNUSEDSIGNAL
     input logic     i_start,
     input rcv_job_t i_job,
-    input rcv_job_t i_cfg,
     // verilator lint_on UNUSEDSIGNAL
 
     // row runs
@@ -34,6 +33,12 @@ module sop_ldpc_ratercv_request
   logic      [       QM_MAX-1:0][NCB_W-1:0] cursor_r;
 
   // per-job constants
+  logic      [          Z_W-1:0]            z_r;
+  logic      [      GROUP_W-1:0]            words_r;
+  logic      [        NCB_W-1:0]            ncb_r;
+  logic      [        NCB_W-1:0]            fill_start_r;
+  logic      [        NCB_W-1:0]            fill_end_r;
+  cbpos_t                                   fill_end_pos_r;
   logic      [          Z_W-1:0]            fill_end_rem_col_r;
   logic      [        NCB_W-1:0]            fill_end_rem_ncb_r;
   logic                                     wrap_to_fill_end_r;
@@ -105,11 +110,19 @@ module sop_ldpc_ratercv_request
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      z_r            <= i_job.z;
+      words_r        <= i_job.words;
+      ncb_r          <= i_job.ncb;
+      fill_start_r   <= i_job.fill_start;
+      fill_end_r     <= i_job.fill_end;
+      fill_end_pos_r <= i_job.fill_end_pos;
+    end
     if (setup_r) begin
-      fill_end_rem_col_r <= i_cfg.z - i_cfg.fill_end_pos.lane;
-      fill_end_rem_ncb_r <= i_cfg.ncb - i_cfg.fill_end;
-      wrap_to_fill_end_r <= i_cfg.fill_start == '0;
-      fill_valid_r       <= i_cfg.fill_start != i_cfg.fill_end;
+      fill_end_rem_col_r <= z_r - fill_end_pos_r.lane;
+      fill_end_rem_ncb_r <= ncb_r - fill_end_r;
+      wrap_to_fill_end_r <= fill_start_r == '0;
+      fill_valid_r       <= fill_start_r != fill_end_r;
     end
   end
 
@@ -140,9 +153,9 @@ module sop_ldpc_ratercv_request
     rem_ncb_nxt    = rem_ncb_r - NCB_W'(len);
     fill_ahead_nxt = fill_ahead_r;
     if ((hit_ncb && wrap_to_fill_end_r) || (!hit_ncb && hit_fill)) begin
-      pos_nxt        = i_cfg.fill_end;
-      col_nxt        = i_cfg.fill_end_pos.col;
-      lane_nxt       = i_cfg.fill_end_pos.lane;
+      pos_nxt        = fill_end_r;
+      col_nxt        = fill_end_pos_r.col;
+      lane_nxt       = fill_end_pos_r.lane;
       rem_col_nxt    = fill_end_rem_col_r;
       rem_fill_nxt   = '0;
       rem_ncb_nxt    = fill_end_rem_ncb_r;
@@ -151,14 +164,14 @@ module sop_ldpc_ratercv_request
       pos_nxt        = '0;
       col_nxt        = '0;
       lane_nxt       = '0;
-      rem_col_nxt    = i_cfg.z;
-      rem_fill_nxt   = i_cfg.fill_start;
-      rem_ncb_nxt    = i_cfg.ncb;
+      rem_col_nxt    = z_r;
+      rem_fill_nxt   = fill_start_r;
+      rem_ncb_nxt    = ncb_r;
       fill_ahead_nxt = fill_valid_r;
     end else if (hit_col) begin
       col_nxt     = col_r + 1'b1;
       lane_nxt    = '0;
-      rem_col_nxt = i_cfg.z;
+      rem_col_nxt = z_r;
     end
   end
 
@@ -182,10 +195,10 @@ module sop_ldpc_ratercv_request
       pos_r        <= load_pos;
       col_r        <= load_cbpos.col;
       lane_r       <= load_cbpos.lane;
-      rem_col_r    <= i_cfg.z - load_cbpos.lane;
-      rem_fill_r   <= i_cfg.fill_start - load_pos;
-      rem_ncb_r    <= i_cfg.ncb - load_pos;
-      fill_ahead_r <= fill_valid_r && load_pos < i_cfg.fill_start;
+      rem_col_r    <= z_r - load_cbpos.lane;
+      rem_fill_r   <= fill_start_r - load_pos;
+      rem_ncb_r    <= ncb_r - load_pos;
+      fill_ahead_r <= fill_valid_r && load_pos < fill_start_r;
       left_r       <= i_run_len;
       offset_r     <= '0;
     end else if (emit) begin
@@ -219,7 +232,7 @@ module sop_ldpc_ratercv_request
   assign start_lane = lane_r[4:0];
   assign rotation = offset_r[4:0] - start_lane;
   assign mask = ({HARQ_LANES{1'b1}} << start_lane) & ~({HARQ_LANES{1'b1}} << (RUN_W'(start_lane) + len));
-  assign word = REGION_WORD_W'(col_r * i_cfg.words) + REGION_WORD_W'(lane_r[LANE_W-1:5]);
+  assign word = REGION_WORD_W'(col_r * words_r) + REGION_WORD_W'(lane_r[LANE_W-1:5]);
 
   for (genvar lane = 0; lane < HARQ_LANES; lane++) begin : g_rotate
     assign rotated[lane] = i_run_data[5'(lane)+rotation];
@@ -247,12 +260,16 @@ module sop_ldpc_ratercv_request
 
 `ifndef SYNTHESIS
   logic [2:0] expect_row_r;
+  logic [QM_W-1:0] qm_r;
 
   always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      qm_r <= i_job.qm;
+    end
     if (!i_rst_n || i_start) begin
       expect_row_r <= '0;
     end else if (o_run_take) begin
-      expect_row_r <= ({1'b0, expect_row_r} == i_cfg.qm - 1'b1) ? 3'd0 : expect_row_r + 1'b1;
+      expect_row_r <= ({1'b0, expect_row_r} == qm_r - 1'b1) ? 3'd0 : expect_row_r + 1'b1;
     end
   end
 
@@ -264,11 +281,11 @@ module sop_ldpc_ratercv_request
     o_run_take |-> i_run_len != '0 && i_run_len <= RUN_W'(RUN_MAX));
   a_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> pos_r < i_cfg.ncb && lane_r < LANE_W'(i_cfg.z)
-        && 32'(col_r) * 32'(i_cfg.z) + 32'(lane_r) == 32'(pos_r));
+    busy_r |-> pos_r < ncb_r && lane_r < LANE_W'(z_r)
+        && 32'(col_r) * 32'(z_r) + 32'(lane_r) == 32'(pos_r));
   a_not_filler :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && fill_valid_r |-> !(pos_r >= i_cfg.fill_start && pos_r < i_cfg.fill_end));
+    busy_r && fill_valid_r |-> !(pos_r >= fill_start_r && pos_r < fill_end_r));
   a_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emit |-> len != '0 && 32'(start_lane) + 32'(len) <= HARQ_LANES);

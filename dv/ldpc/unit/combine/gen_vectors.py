@@ -275,6 +275,7 @@ def main():
         Code(2, 2, 12, 4, 400, 1),
         Code(1, 36, 700, 8, 1704, 1),
         Code(2, 104, 1040, 4, 2080, 0),
+        Code(2, 16, 20, 2, 1500, 0),
     ]
     for code in checks:
         if not check_against_py3gpp(code):
@@ -340,6 +341,21 @@ def main():
             code = Code(bg, z, kp, qm, e, rv, layers=rng.randint(4, 8))
             out.cb(code, small, rng.random() < 0.5, gaps=20, ready=70, label=f"z{z}_qm{qm}")
             out.load(code, small)
+
+    # fillers reaching into the punctured columns, so a wrap lands on a filler
+    for qm, rv in ((2, 0), (6, 3)):
+        code = Code(2, 16, 20, qm, qm * 250, rv, layers=6)
+        assert code.fs == 0
+        out.cb(code, small, True, llrs=mixed_sign_llrs(rng, code), label=f"fill_from_zero_qm{qm}")
+        out.load(code, small)
+
+    # one symbol a row, and a packet of E_MAX soft bits
+    for qm in (2, 4, 6, 8):
+        code = Code(1, 64, 1200, qm, qm, rng.randint(0, 3))
+        out.cb(code, small, qm != 4, gaps=30, ready=50, label=f"one_symbol_qm{qm}")
+    code = Code(1, 384, 8448, 2, 131064, 1, layers=8)
+    out.cb(code, big, True, llrs=mixed_sign_llrs(rng, code, 10), label="e_max")
+    out.load(code, big)
 
     # Z not a multiple of 32, three words in one run
     for z, kp in ((36, 700), (72, 1500), (104, 2000), (240, 5000)):
