@@ -103,9 +103,10 @@ module sop_ldpc_ratercv
             data_done_r <= 1'b1;
           end
         end
+        // the beat count stops at the packet length, so a late TLAST also misses the last beat
         if (port_take && i_llr_tlast) begin
           stream_open_r <= 1'b0;
-          if (!drop_r && (data_done_r || !beat_final)) begin
+          if (!drop_r && !beat_final) begin
             length_error_r <= 1'b1;
           end
         end

@@ -39,7 +39,8 @@ module sop_ldpc_ratercv_transpose
     RUN_USED  = 2'd2
   } run_state_e;
 
-  // incoming group, raw beats
+  // the macro takes one row of 8 values a cycle while a beat carries up to 8 rows, so a group of
+  // QM beats is staged as it arrives and held while its rows are written, one row a cycle
   logic       [              2:0]                            stage_count_r;
   logic                                                      stage_full_r;
   logic                                                      stage_final_r;

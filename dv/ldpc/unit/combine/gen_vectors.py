@@ -231,11 +231,12 @@ class Writer:
             str(self.rng.randint(PORT_MIN, PORT_MAX)) for _ in range(8 * beats)))
         self.lines.append("0")
 
-    def load(self, code, base, concurrent=0):
+    def load(self, code, base, delay=0):
+        """A delay above 0 starts the load that many cycles after the next packet's job is taken."""
         self.cases += 1
         groups = self.buffer.load(code, base)
         cols = code.kb + code.layers
-        self.lines.append(f"{STEP_LOAD} {concurrent} {base} {code.z} {code.words_per_col} {cols} "
+        self.lines.append(f"{STEP_LOAD} {delay} {base} {code.z} {code.words_per_col} {cols} "
                           f"{code.kp} {code.k} {code.ncb}")
         for values in groups:
             self.lines.append(" ".join(str(v) for v in values))
@@ -332,6 +333,12 @@ def main():
             out.cb(Code(bg, z, kp, qm, e, (rv + 2) % 4, ncb=ncb), small, False, label=label)
         out.load(code, small)
 
+    # NCB a whole number of columns, with columns loaded past the region
+    for bg, z, kp, qm, ncb, layers in ((2, 16, 150, 4, 320, 20), (1, 64, 1300, 6, 2560, 30)):
+        code = Code(bg, z, kp, qm, qm * 400, rng.randint(0, 3), ncb=ncb, layers=layers)
+        out.cb(code, small, True, label=f"ncb_columns_z{z}")
+        out.load(code, small)
+
     # small and odd lifting sizes, each QM
     for bg, z, kp in ((1, 2, 30), (2, 2, 14), (1, 7, 140), (2, 7, 60), (1, 16, 352), (2, 16, 120)):
         for qm in (2, 4, 6, 8):
@@ -378,13 +385,16 @@ def main():
     for beats in (1, 9, 40):
         out.drop(beats, gaps=30)
 
-    # a load of one region while another combines
+    # a load of one region while another combines, started at several points of the packet so
+    # that the loader's first reads meet requests in flight
     load_code = Code(1, 384, 8448, 8, 8 * 1174, 0, layers=46)
     out.cb(load_code, big, True, label="before_overlap")
-    for qm, rv in ((2, 1), (8, 2)):
-        code = Code(1, 128, 2500, qm, qm * 1200, rv)
-        out.load(load_code, big, concurrent=1)
-        out.cb(code, small, rv == 1, gaps=10, ready=90, label=f"overlap_qm{qm}")
+    for qm, rv, delay, z in ((2, 1, 1, 128), (8, 2, 60, 128), (4, 0, 97, 384), (6, 3, 150, 36),
+                             (2, 2, 233, 384), (8, 1, 310, 104), (4, 3, 41, 16)):
+        code = Code(1, z, 22 * z - 50, qm, qm * 1200, rv)
+        out.load(load_code, big, delay=delay)
+        out.cb(code, small, rv % 2 == 1, gaps=10 if delay % 2 else 0, ready=90 if delay % 2 else 100,
+               label=f"overlap_qm{qm}_delay{delay}")
         out.load(code, small)
 
     # random ready and gaps

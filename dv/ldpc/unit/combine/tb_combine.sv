@@ -123,8 +123,11 @@ module tb_combine;
   int first_beat_cycle;
   int last_beat_cycle;
   int job_cycle;
+  int overlap_cycles;
 
   // load expectations, written by the load step
+  int load_region_first;
+  int load_region_end;
   int load_expect[LOAD_GROUPS_MAX][HARQ_LANES];
   int load_groups;
   int load_words;
@@ -143,7 +146,11 @@ module tb_combine;
       first_beat_cycle <= 0;
       last_beat_cycle  <= 0;
       job_cycle        <= 0;
+      overlap_cycles   <= 0;
     end else if (rst_n) begin
+      if (app_valid && harq_req_valid && harq_req_ready) begin
+        overlap_cycles <= overlap_cycles + 1;
+      end
       if (rcv_done) begin
         rcv_done_count <= rcv_done_count + 1;
         rcv_error_seen <= rcv_length_error;
@@ -162,6 +169,20 @@ module tb_combine;
         last_beat_cycle <= cycle;
         beats_in_job    <= beats_in_job + 1;
       end
+    end
+  end
+
+  // the loader reads only words of its region
+  int read_errors;
+
+  always @(posedge clk) begin
+    if (monitor_clear) begin
+      read_errors <= 0;
+    end else if (rst_n && u_harq.load_read && (int'(u_harq.load_addr) < load_region_first ||
+                                      int'(u_harq.load_addr) >= load_region_end)) begin
+      $display("error: load read of word %0d outside the region [%0d, %0d)", u_harq.load_addr,
+               load_region_first, load_region_end);
+      read_errors <= read_errors + 1;
     end
   end
 
@@ -323,35 +344,58 @@ module tb_combine;
     load_cfg = load_cfg_t'({4{$urandom}});
   endtask
 
-  task automatic step_load(input int index);
-    int concurrent;
-    int errors_before;
-    errors_before = errors + monitor_errors;
-    concurrent = read_int();
-    @(negedge clk);
-    load_cfg.base  = REGION_W'(read_int());
-    load_cfg.z     = Z_W'(read_int());
-    load_cfg.words = GROUP_W'(read_int());
-    load_cfg.cols  = COL_W'(read_int());
-    load_cfg.kp    = KP_W'(read_int());
-    load_cfg.k     = KP_W'(read_int());
-    load_cfg.ncb   = NCB_W'(read_int());
-    load_groups    = int'(load_cfg.cols) * int'(load_cfg.words);
-    load_words     = int'(load_cfg.words);
-    for (int group = 0; group < load_groups; group++) begin
-      for (int lane = 0; lane < HARQ_LANES; lane++) begin
-        load_expect[group][lane] = read_int();
-      end
-    end
+  // a load with a delay starts that many cycles after the next packet's job is taken
+  int load_delay;
+
+  task automatic start_load();
     load_first_app   = app_count;
     load_done_target = load_done_count + 1;
     load_start       = 1'b1;
     @(negedge clk);
     load_start = 1'b0;
-    if (concurrent == 0) begin
+  endtask
+
+  task automatic delayed_load();
+    int waited;
+    waited = 0;
+    while (!job_taken && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (load_delay) @(negedge clk);
+    start_load();
+    load_delay = 0;
+  endtask
+
+  task automatic step_load(input int index);
+    int delay;
+    int errors_before;
+    errors_before = errors + monitor_errors + read_errors;
+    delay = read_int();
+    @(negedge clk);
+    load_cfg.base = REGION_W'(read_int());
+    load_cfg.z = Z_W'(read_int());
+    load_cfg.words = GROUP_W'(read_int());
+    load_cfg.cols = COL_W'(read_int());
+    load_cfg.kp = KP_W'(read_int());
+    load_cfg.k = KP_W'(read_int());
+    load_cfg.ncb = NCB_W'(read_int());
+    load_groups = int'(load_cfg.cols) * int'(load_cfg.words);
+    load_region_first = int'(load_cfg.base);
+    load_region_end = load_region_first +
+        (int'(load_cfg.ncb) + int'(load_cfg.z) - 1) / int'(load_cfg.z) * int'(load_cfg.words);
+    load_words = int'(load_cfg.words);
+    for (int group = 0; group < load_groups; group++) begin
+      for (int lane = 0; lane < HARQ_LANES; lane++) begin
+        load_expect[group][lane] = read_int();
+      end
+    end
+    if (delay == 0) begin
+      start_load();
       finish_load();
       report(index, $sformatf("load Z=%0d columns %0d", load_cfg.z, load_cfg.cols), errors_before);
     end else begin
+      load_delay          = delay;
       load_report_pending = 1'b1;
       load_errors_before  = errors_before;
       load_index          = index;
@@ -363,7 +407,7 @@ module tb_combine;
   int load_index;
 
   task automatic report(input int index, input string what, input int errors_before);
-    if (errors + monitor_errors == errors_before) begin
+    if (errors + monitor_errors + read_errors == errors_before) begin
       passed++;
       if (verbose) begin
         $display("case %0d passed: %s at cycle %0d", index, what, cycle);
@@ -423,10 +467,12 @@ module tb_combine;
     int errors_before;
     int done_before;
     int comb_before;
+    int overlap_before;
+    bit overlapped;
     string label;
     rcv_job_t value;
 
-    errors_before = errors + monitor_errors;
+    errors_before = errors + monitor_errors + read_errors;
     drop = read_int();
     new_data = read_int();
     base = read_int();
@@ -467,7 +513,9 @@ module tb_combine;
 
     done_before = rcv_done_count;
     comb_before = comb_done_count;
+    overlap_before = overlap_cycles;
     abort = 1'b0;
+    overlapped = load_delay > 0;
     @(negedge clk);
     if (drop == 0) begin
       comb_start = 1'b1;
@@ -492,6 +540,9 @@ module tb_combine;
       fork
         send_job(value);
         send_stream();
+        if (load_delay > 0) begin
+          delayed_load();
+        end
       join
       begin
         int waited;
@@ -552,6 +603,14 @@ module tb_combine;
 
     if (load_report_pending) begin
       finish_load();
+      if (overlapped) begin
+        $display("overlap: %0d cycles with a load write and a request taken",
+                 overlap_cycles - overlap_before);
+        if (overlap_cycles == overlap_before) begin
+          $display("error: the load did not overlap the combining");
+          errors++;
+        end
+      end
       report(load_index, "concurrent load", load_errors_before);
       load_report_pending = 1'b0;
     end
@@ -569,6 +628,10 @@ module tb_combine;
     failed = 0;
     cycle = 0;
     load_done_target = 0;
+    load_delay = 0;
+    job_taken = 1'b0;
+    load_region_first = 0;
+    load_region_end = 0;
     load_groups = 0;
     load_words = 1;
     load_first_app = 0;
@@ -642,7 +705,7 @@ module tb_combine;
       $display("error: no cases read");
       failed++;
     end
-    if (errors + monitor_errors != 0 && failed == 0) begin
+    if (errors + monitor_errors + read_errors != 0 && failed == 0) begin
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
