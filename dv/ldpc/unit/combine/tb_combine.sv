@@ -370,6 +370,7 @@ module tb_combine;
   task automatic step_load(input int index);
     int delay;
     int errors_before;
+    string what;
     errors_before = errors + monitor_errors + read_errors;
     delay = read_int();
     @(negedge clk);
@@ -390,21 +391,24 @@ module tb_combine;
         load_expect[group][lane] = read_int();
       end
     end
+    what = $sformatf("load Z=%0d columns %0d", load_cfg.z, load_cfg.cols);
     if (delay == 0) begin
       start_load();
       finish_load();
-      report(index, $sformatf("load Z=%0d columns %0d", load_cfg.z, load_cfg.cols), errors_before);
+      report(index, what, errors_before);
     end else begin
       load_delay          = delay;
       load_report_pending = 1'b1;
       load_errors_before  = errors_before;
       load_index          = index;
+      load_what           = what;
     end
   endtask
 
   bit load_report_pending;
   int load_errors_before;
   int load_index;
+  string load_what;
 
   task automatic report(input int index, input string what, input int errors_before);
     if (errors + monitor_errors + read_errors == errors_before) begin
@@ -611,7 +615,7 @@ module tb_combine;
           errors++;
         end
       end
-      report(load_index, "concurrent load", load_errors_before);
+      report(load_index, {load_what, " during the next packet"}, load_errors_before);
       load_report_pending = 1'b0;
     end
     report(index, $sformatf("%s Z=%0d QM=%0d E=%0d", label, fields[4], fields[0], fields[1]),
