@@ -8,6 +8,7 @@ module tb_combine;
   localparam int STREAM_MAX = E_MAX + 8 * 64;
   localparam int LOAD_GROUPS_MAX = COLS * GROUPS;
   localparam int RESET_CYCLES = 4;
+  localparam int LOAD_LATENCY = 8;
 
   logic                          clk;
   logic                          rst_n;
@@ -368,6 +369,7 @@ module tb_combine;
   endtask
 
   task automatic step_load(input int index);
+    int start;
     int delay;
     int errors_before;
     string what;
@@ -393,8 +395,13 @@ module tb_combine;
     end
     what = $sformatf("load Z=%0d columns %0d", load_cfg.z, load_cfg.cols);
     if (delay == 0) begin
+      start = cycle;
       start_load();
       finish_load();
+      if (cycle - start > load_groups + LOAD_LATENCY) begin
+        $display("error: load of %0d groups took %0d cycles", load_groups, cycle - start);
+        errors++;
+      end
       report(index, what, errors_before);
     end else begin
       load_delay          = delay;
