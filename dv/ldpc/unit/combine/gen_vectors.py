@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write combine and load vectors for the sop_ldpc_ratercv and sop_ldpc_harq testbench.
-
-The script plays the host: it derives every job field from a code-block
-descriptor, and it models the HARQ buffer from the rules of the interface
-specification (bit selection, combining order, first touch, zero fill and
-load). Positions are checked against py3gpp's nrRateMatchLDPC at NCB = N
-before any vector is written.
-"""
+"""Write combine and load vectors for the sop_ldpc_ratercv and sop_ldpc_harq testbench."""
 
 import argparse
 import random
