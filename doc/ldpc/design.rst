@@ -85,10 +85,14 @@ interleaved by word address (bank = address bit 0). A request is read,
 added with saturation to [−31, 31] and written back. A request that meets its
 word still in the pipeline takes the newer value by forwarding, so the
 additions happen exactly in request order. For new data a first-touch bit per
-region word (at most 792) makes the first request to a word add its lanes to
-zeros, through the same saturating adders, and write zeros in the other
-lanes. Zero fill runs after the packet's last request and writes the words
-whose bit is still clear, one word a cycle. The loader has priority over combining, which has priority over
+region word (at most 792), held in a register-file macro, makes the first
+request to a word add its lanes to zeros, through the same saturating adders,
+and write zeros in the other lanes. Zero fill starts with the combine and
+writes, in bank cycles that neither the loader nor combining uses, the words
+whose bit is still clear. A word that zero fill reaches before its first
+request ends the same, because the first request writes zeros in its other
+lanes. The combine is done when the last request is written and zero fill has
+passed every word of the region. The loader has priority over combining, which has priority over
 zero fill.
 
 Decode pipeline
@@ -203,12 +207,12 @@ C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x25
 edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
 output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
-transposition       one block of symbols per row,      1R1W   register-file macros
+transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x64
                     double-buffered
+first-touch bits    792 bits                           1R1W   1 fakeregfile_64x64
 base-graph ROM,     constants and flops                       none
 rotation table,
-scoreboard,
-first-touch bits
+scoreboard
 =================== ================================== ====== =========================
 
 Every RAM is instantiated through ``sop_ram_1r1w`` or ``sop_ram_1rw``. For
@@ -228,9 +232,5 @@ Deviations from the plan
 - The rotation table is written when a column is written back, not when it is
   read. This lets phase 1 of the next iteration start before the stop rule is
   decided, and an abandoned phase 1 leaves nothing to undo.
-- Zero fill of a new-data region runs after the packet, not in the port
-  cycles that combining leaves free, because only then is every untouched
-  word known. It adds up to one cycle per untouched word to the combine
-  stage.
 - A fail result carries the hard decisions as its payload, so the RTL and the
   model are compared on the payload of every decoded CB.

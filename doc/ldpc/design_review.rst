@@ -127,12 +127,14 @@ budget, and found no fault in them. Its findings are below.
      - ``ldpc_harq`` (noisy soft bits of −32 in new data, region checked),
        ``unit_combine``
    * - D4
-     - Zero fill now runs after the packet instead of in free port cycles.
-       For T2 that is about 498 words per CB, so the combine of about 1,680
-       cycles sets the CB period, close to the 1,800-cycle limit.
+     - The manual placed zero fill after the packet. For T2 that is about 498
+       words per CB, so the combine of about 1,680 cycles would set the CB
+       period, close to the 1,800-cycle limit.
      - minor
-     - Kept, and stated in the manual. T2 measures 23,123 cycles for 16 CBs
-       against 28,800, and the T1 latency 4,333 against 5,000.
+     - Zero fill starts with the combine in bank cycles that nothing else
+       uses, which the first-touch rule allows, and the manual says so. T2
+       measures 23,123 cycles for 16 CBs against 28,800, and the T1 latency
+       4,333 against 5,000.
      - ``ldpc_t2``, ``ldpc_latency``
    * - D5
      - The specification said the cycle bound holds under backpressure on

@@ -8,6 +8,8 @@ rtl/ldpc/sop_ldpc_core.sv
 rtl/ldpc/sop_ldpc_core_replay.sv
 rtl/ldpc/sop_ldpc_graph.sv
 rtl/ldpc/sop_ldpc_harq.sv
+rtl/ldpc/sop_ldpc_harq_load.sv
+rtl/ldpc/sop_ldpc_harq_touch.sv
 rtl/ldpc/sop_ldpc_host.sv
 rtl/ldpc/sop_ldpc_host_regs.sv
 rtl/ldpc/sop_ldpc_host_result.sv
@@ -17,5 +19,7 @@ rtl/ldpc/sop_ldpc_lanes.sv
 rtl/ldpc/sop_ldpc_output.sv
 rtl/ldpc/sop_ldpc_output_crc.sv
 rtl/ldpc/sop_ldpc_ratercv.sv
+rtl/ldpc/sop_ldpc_ratercv_request.sv
+rtl/ldpc/sop_ldpc_ratercv_transpose.sv
 rtl/ldpc/sop_ldpc_shift.sv
 rtl/ldpc/sop_ldpc_top.sv
