@@ -23,4 +23,361 @@ module sop_ldpc_lanes
     output logic o_flip
 );
 
+  localparam int FIFO_DEPTH = 64;
+  localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
+  localparam int FIFO_W = LANES * (APP_W + 1);
+  localparam int HARD_LSB = LANES * APP_W;
+
+  // issue pipeline, one stage a cycle from I+1 to V
+  logic                                      issue_d1_valid_r;
+  lane_issue_t                               issue_d1_r;
+  logic                                      issue_d2_valid_r;
+  logic        [   EDGE_W-1:0]               issue_d2_index_r;
+  logic        [    POS_W-1:0]               issue_d2_pos_r;
+  logic                                      issue_d2_first_r;
+  logic                                      issue_d2_last_r;
+  logic                                      issue_d2_iter0_r;
+  logic                                      v_valid_r;
+  logic        [    POS_W-1:0]               v_pos_r;
+  logic                                      v_first_r;
+  logic                                      v_last_r;
+  logic                                      v_iter0_r;
+
+  // write pipeline, P+1
+  logic                                      write_d1_valid_r;
+  lane_write_t                               write_d1_r;
+
+  // V2C FIFO
+  logic        [FIFO_ADDR_W:0]               fifo_wr_ptr_r;
+  logic        [FIFO_ADDR_W:0]               fifo_rd_ptr_r;
+  logic        [   FIFO_W-1:0]               fifo_wr_data;
+  logic        [   FIFO_W-1:0]               fifo_rd_data;
+
+  // layer storage in the lanes
+  logic                                      track_full_r;
+  logic        [          1:0]               result_full_r;
+  logic                                      result_fill_r;
+  logic                                      result_drain_r;
+  logic                                      copy;
+  logic                                      layer_end;
+  logic                                      layer_release;
+
+  // record and sign memories
+  logic                                      record_read;
+  logic                                      record_write;
+  logic                                      record_done_r;
+  logic        [  LAYER_W-1:0]               record_addr;
+  logic        [    LANES-1:0][RECORD_W-1:0] record_wr_data;
+  logic        [    LANES-1:0][RECORD_W-1:0] record_rd_data;
+  logic                                      old_load;
+  logic                                      sign_read;
+  logic        [    LANES-1:0]               sign_wr_data;
+  logic        [    LANES-1:0]               sign_rd_data;
+
+  // gated clocks of the lane state
+  logic                                      old_clk;
+  logic                                      track_clk;
+  logic                                      result0_clk;
+  logic                                      result1_clk;
+
+  // lane results
+  logic        [    LANES-1:0]               lane_used;
+  logic        [    LANES-1:0][   APP_W-1:0] lane_v2c;
+  logic        [    LANES-1:0]               lane_parity;
+  logic        [    LANES-1:0]               lane_flip;
+  logic                                      parity_valid_r;
+  logic                                      parity_ok_r;
+  logic                                      flip_valid_r;
+  logic                                      flip_r;
+
+  // issue and write pipelines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      issue_d1_valid_r <= 1'b0;
+      issue_d2_valid_r <= 1'b0;
+      v_valid_r        <= 1'b0;
+      write_d1_valid_r <= 1'b0;
+    end else begin
+      issue_d1_valid_r <= i_issue_valid;
+      issue_d2_valid_r <= issue_d1_valid_r;
+      v_valid_r        <= issue_d2_valid_r;
+      write_d1_valid_r <= i_write_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_d1_r       <= i_issue;
+    issue_d2_index_r <= issue_d1_r.index;
+    issue_d2_pos_r   <= issue_d1_r.pos;
+    issue_d2_first_r <= issue_d1_r.first;
+    issue_d2_last_r  <= issue_d1_r.last;
+    issue_d2_iter0_r <= issue_d1_r.iter0;
+    v_pos_r          <= issue_d2_pos_r;
+    v_first_r        <= issue_d2_first_r;
+    v_last_r         <= issue_d2_last_r;
+    v_iter0_r        <= issue_d2_iter0_r;
+    write_d1_r       <= i_write;
+  end
+
+  // memory reads ahead of V, the record at I+1 and the edge signs at I+2
+  assign record_read = issue_d1_valid_r && issue_d1_r.first && !issue_d1_r.iter0;
+  assign old_load = issue_d2_valid_r && issue_d2_first_r && !issue_d2_iter0_r;
+  assign sign_read = issue_d2_valid_r && !issue_d2_iter0_r;
+
+  // The record of a layer is written at one of its own phase-2 edges. A record read
+  // takes the port first, and at most two layers can start during the phase 2 of
+  // one layer, so a layer of three or more edges always finds a free cycle.
+  assign record_write = write_d1_valid_r && !record_done_r && !record_read;
+  assign record_addr = record_read ? issue_d1_r.layer : write_d1_r.layer;
+
+  // layer storage, one tracking set at V and two result sets for phase 2
+  assign layer_end = v_valid_r && v_last_r;
+  assign layer_release = write_d1_valid_r && write_d1_r.last;
+  assign copy = track_full_r && !result_full_r[result_fill_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      track_full_r   <= 1'b0;
+      result_full_r  <= '0;
+      result_fill_r  <= 1'b0;
+      result_drain_r <= 1'b0;
+      record_done_r  <= 1'b0;
+    end else begin
+      track_full_r <= (track_full_r && !copy) || layer_end;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (copy && result_fill_r == 1'(slot)) begin
+          result_full_r[slot] <= 1'b1;
+        end else if (layer_release && result_drain_r == 1'(slot)) begin
+          result_full_r[slot] <= 1'b0;
+        end
+      end
+      if (copy) begin
+        result_fill_r <= !result_fill_r;
+      end
+      if (layer_release) begin
+        result_drain_r <= !result_drain_r;
+      end
+      record_done_r <= (record_done_r || record_write) && !layer_release;
+    end
+  end
+
+  // V2C FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      fifo_wr_ptr_r <= '0;
+      fifo_rd_ptr_r <= '0;
+    end else begin
+      if (v_valid_r) begin
+        fifo_wr_ptr_r <= fifo_wr_ptr_r + 1'b1;
+      end
+      if (i_write_valid) begin
+        fifo_rd_ptr_r <= fifo_rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fifo_data
+    assign fifo_wr_data[lane*APP_W+:APP_W] = lane_v2c[lane];
+    assign fifo_wr_data[HARD_LSB+lane] = i_app[lane][APP_W-1];
+    assign sign_wr_data[lane] = fifo_rd_data[lane*APP_W+APP_W-1];
+  end
+
+  sop_ram_1r1w #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(FIFO_W)
+  ) u_fifo (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr_en  (v_valid_r),
+      .i_wr_addr(fifo_wr_ptr_r[FIFO_ADDR_W-1:0]),
+      .i_wr_data(fifo_wr_data),
+      .i_wr_mask('1),
+      .i_rd_en  (i_write_valid),
+      .i_rd_addr(fifo_rd_ptr_r[FIFO_ADDR_W-1:0]),
+      .o_rd_data(fifo_rd_data)
+  );
+
+  // edge signs, written from the FIFO one cycle after P
+  sop_ram_1r1w #(
+      .DEPTH(EDGES_MAX),
+      .WIDTH(LANES)
+  ) u_sign (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr_en  (write_d1_valid_r),
+      .i_wr_addr(write_d1_r.index),
+      .i_wr_data(sign_wr_data),
+      .i_wr_mask('1),
+      .i_rd_en  (sign_read),
+      .i_rd_addr(issue_d2_index_r),
+      .o_rd_data(sign_rd_data)
+  );
+
+  sop_ram_1rw #(
+      .DEPTH(LAYERS_MAX),
+      .WIDTH(LANES * RECORD_W)
+  ) u_record (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (record_read || record_write),
+      .i_wr     (!record_read),
+      .i_addr   (record_addr),
+      .i_wr_data(record_wr_data),
+      .o_rd_data(record_rd_data)
+  );
+
+  // clock gates of the lane state
+  sop_clock_gate u_old_gate (
+      .i_clk    (i_clk),
+      .i_en     (old_load),
+      .i_test_en(1'b0),
+      .o_clk    (old_clk)
+  );
+
+  sop_clock_gate u_track_gate (
+      .i_clk    (i_clk),
+      .i_en     (v_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (track_clk)
+  );
+
+  sop_clock_gate u_result0_gate (
+      .i_clk    (i_clk),
+      .i_en     (copy && !result_fill_r),
+      .i_test_en(1'b0),
+      .o_clk    (result0_clk)
+  );
+
+  sop_clock_gate u_result1_gate (
+      .i_clk    (i_clk),
+      .i_en     (copy && result_fill_r),
+      .i_test_en(1'b0),
+      .o_clk    (result1_clk)
+  );
+
+  // lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lane_used[lane] = Z_W'(lane) < i_z;
+
+    sop_ldpc_lane u_lane (
+        .i_clk        (i_clk),
+        .i_old_clk    (old_clk),
+        .i_track_clk  (track_clk),
+        .i_result0_clk(result0_clk),
+        .i_result1_clk(result1_clk),
+        .i_old_record (record_rd_data[lane]),
+        .i_app        (i_app[lane]),
+        .i_first      (v_first_r),
+        .i_old_valid  (!v_iter0_r),
+        .i_pos        (v_pos_r),
+        .i_old_sign   (sign_rd_data[lane]),
+        .o_v2c        (lane_v2c[lane]),
+        .o_parity     (lane_parity[lane]),
+        .i_slot       (result_drain_r),
+        .i_write_pos  (write_d1_r.pos),
+        .i_v2c        (fifo_rd_data[lane*APP_W+:APP_W]),
+        .i_hard       (fifo_rd_data[HARD_LSB+lane]),
+        .o_record     (record_wr_data[lane]),
+        .o_app_new    (o_app_new[lane]),
+        .o_flip       (lane_flip[lane])
+    );
+  end
+
+  // parity at V_last + 1, flip at W
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      parity_valid_r <= 1'b0;
+      parity_ok_r    <= 1'b0;
+      flip_valid_r   <= 1'b0;
+      flip_r         <= 1'b0;
+    end else begin
+      parity_valid_r <= layer_end;
+      if (layer_end) begin
+        parity_ok_r <= (lane_parity & lane_used) == '0;
+      end
+      flip_valid_r <= write_d1_valid_r;
+      if (write_d1_valid_r) begin
+        flip_r <= (lane_flip & lane_used) != '0;
+      end
+    end
+  end
+
+  assign o_parity_valid = parity_valid_r;
+  assign o_parity_ok = parity_ok_r;
+  assign o_flip_valid = flip_valid_r;
+  assign o_flip = flip_r;
+
+`ifndef SYNTHESIS
+  logic [FIFO_ADDR_W:0]      fifo_fill;
+  logic [          1:0]      issue_d2_slot_r;
+  logic [          1:0]      v_slot_r;
+  logic [          1:0]      track_slot_r;
+  logic [          1:0][1:0] result_slot_r;
+  logic [          3:0]      busy_r;
+  logic [          3:0]      phase1_done_r;
+
+  assign fifo_fill = fifo_wr_ptr_r - fifo_rd_ptr_r;
+
+  // core slots, busy from the first issue to the last write and done with phase 1 after V_last
+  always_ff @(posedge i_clk) begin
+    issue_d2_slot_r <= issue_d1_r.slot;
+    v_slot_r        <= issue_d2_slot_r;
+    if (v_valid_r && v_first_r) begin
+      track_slot_r <= v_slot_r;
+    end
+    if (copy) begin
+      result_slot_r[result_fill_r] <= track_slot_r;
+    end
+    if (!i_rst_n || i_start) begin
+      busy_r        <= '0;
+      phase1_done_r <= '0;
+    end else begin
+      for (int slot = 0; slot < 4; slot++) begin
+        if (i_issue_valid && i_issue.first && i_issue.slot == 2'(slot)) begin
+          busy_r[slot] <= 1'b1;
+        end else if (layer_release && write_d1_r.slot == 2'(slot)) begin
+          busy_r[slot] <= 1'b0;
+        end
+        if (layer_end && v_slot_r == 2'(slot)) begin
+          phase1_done_r[slot] <= 1'b1;
+        end else if (layer_release && write_d1_r.slot == 2'(slot)) begin
+          phase1_done_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_traffic_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> !i_issue_valid && !i_write_valid);
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      v_valid_r |-> int'(fifo_fill) < FIFO_DEPTH);
+  a_fifo_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> fifo_fill != '0);
+  a_slot_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> i_issue.slot != 2'd3);
+  a_at_most_three_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(busy_r) <= 3);
+  a_first_issue_to_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_valid && i_issue.first |-> !busy_r[i_issue.slot]);
+  a_write_after_phase1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_valid |-> phase1_done_r[i_write.slot]);
+  a_write_in_layer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_d1_valid_r |-> result_full_r[result_drain_r]
+      && result_slot_r[result_drain_r] == write_d1_r.slot);
+  a_tracking_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      v_valid_r && v_first_r |-> !track_full_r || copy);
+  a_record_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      layer_release |-> record_done_r || record_write);
+  a_record_fresh_at_first_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_d1_valid_r && write_d1_r.first |-> !record_done_r);
+`endif
+
 endmodule
