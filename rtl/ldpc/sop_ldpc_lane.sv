@@ -1,3 +1,5 @@
+// kept as its own block, so synthesis maps one lane and the unit repeats it
+(* keep_hierarchy *)
 module sop_ldpc_lane
   import sop_ldpc_pkg::*;
 (
@@ -20,7 +22,7 @@ module sop_ldpc_lane
     output logic             o_parity,
 
     // phase 2, edge one cycle after P
-    input  logic                i_slot,
+    input  logic [         1:0] i_slot,
     input  logic [   POS_W-1:0] i_write_pos,
     input  logic [   APP_W-1:0] i_v2c,
     input  logic                i_hard,
@@ -30,10 +32,13 @@ module sop_ldpc_lane
 );
 
   localparam int SUM_W = APP_W + 1;
-  localparam logic [MSG_W-1:0] MAG_MAX = '1;
+  localparam int MAG_MAX = (1 << MSG_W) - 1;
+  localparam logic [MSG_W-1:0] SCALED_MAX = MSG_W'((3 * MAG_MAX) / 4);
   localparam logic [APP_W-1:0] APP_TOP = APP_W'(APP_MAX);
   localparam logic [APP_W-1:0] APP_BOTTOM = APP_W'(-APP_MAX);
 
+  // min1 and min2 are kept as floor(3m/4). The scaling is monotonic, so the minima and
+  // the position they select give the same C2V messages as unscaled magnitudes would.
   typedef struct packed {
     logic             sign;
     logic [POS_W-1:0] pos;
@@ -44,44 +49,6 @@ module sop_ldpc_lane
   if ($bits(record_t) != RECORD_W) begin : g_record_width
     $error("record fields do not fill RECORD_W");
   end
-
-  // ripple carry, because the flow maps a + operator to a prefix tree
-  function automatic logic [SUM_W-1:0] ripple_add(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b,
-                                                  logic carry_in);
-    logic [SUM_W-1:0] sum;
-    logic             carry;
-    carry = carry_in;
-    for (int i = 0; i < SUM_W; i++) begin
-      sum[i] = a[i] ^ b[i] ^ carry;
-      carry  = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
-    end
-    return sum;
-  endfunction
-
-  // floor(3m/4) as bits 2 and up of m + 2m, whose bit 0 never carries
-  function automatic logic [MSG_W-1:0] scale(logic [MSG_W-1:0] value);
-    logic [MSG_W-1:0] result;
-    logic [  MSG_W:0] wide;
-    logic             carry;
-    wide  = {1'b0, value};
-    carry = wide[1] & wide[0];
-    for (int i = 2; i <= MSG_W; i++) begin
-      result[i-2] = wide[i] ^ wide[i-1] ^ carry;
-      carry = (wide[i] & wide[i-1]) | (carry & (wide[i] ^ wide[i-1]));
-    end
-    result[MSG_W-1] = carry;
-    return result;
-  endfunction
-
-  // bit compare ripple, a < b
-  function automatic logic less(logic [MSG_W-1:0] a, logic [MSG_W-1:0] b);
-    logic result;
-    result = 1'b0;
-    for (int i = 0; i < MSG_W; i++) begin
-      result = (a[i] != b[i]) ? b[i] : result;
-    end
-    return result;
-  endfunction
 
   // clamp to [-APP_MAX, APP_MAX], so -128 becomes -127 as well
   function automatic logic [APP_W-1:0] saturate(logic [SUM_W-1:0] sum);
@@ -94,26 +61,6 @@ module sop_ldpc_lane
     return sum[APP_W-1:0];
   endfunction
 
-  // min(|sum|, MAG_MAX). A negative sum is folded to |sum| - 1 and incremented
-  // by a ripple, which also equals the magnitude of the saturated value.
-  function automatic logic [MSG_W-1:0] magnitude(logic [SUM_W-1:0] sum);
-    logic             negative;
-    logic [SUM_W-1:0] folded;
-    logic [MSG_W-1:0] result;
-    logic             carry;
-    negative = sum[SUM_W-1];
-    folded   = sum ^ {SUM_W{negative}};
-    if (folded[SUM_W-2:MSG_W] != '0 || (negative && folded[MSG_W-1:1] == '1)) begin
-      return MAG_MAX;
-    end
-    carry = negative;
-    for (int i = 0; i < MSG_W; i++) begin
-      result[i] = folded[i] ^ carry;
-      carry     = folded[i] & carry;
-    end
-    return result;
-  endfunction
-
   record_t             old_r;
   record_t             track_r;
   record_t             track_nxt;
@@ -124,21 +71,36 @@ module sop_ldpc_lane
   logic                parity_nxt;
   logic    [APP_W-1:0] app_new_r;
 
+  // phase 1
   logic                old_pick_min2;
-  logic    [MSG_W-1:0] old_min;
   logic    [MSG_W-1:0] old_mag;
   logic                old_negative;
+  logic    [SUM_W-1:0] v2c_a;
+  logic    [SUM_W-1:0] v2c_b;
+  logic    [SUM_W-1:0] v2c_carry;
   logic    [SUM_W-1:0] v2c_sum;
   logic                v2c_negative;
+  logic    [APP_W-1:0] folded;
   logic    [MSG_W-1:0] mag;
-  logic    [MSG_W-1:0] track_min1;
-  logic    [MSG_W-1:0] track_min2;
+  logic    [  MSG_W:0] mag_carry;
+  logic                mag_over;
+  logic    [MSG_W-1:0] scaled;
+  logic    [MSG_W-1:1] scaled_carry;
+  logic    [MSG_W-1:0] scaled_mag;
+  logic    [  MSG_W:0] below_min1_chain;
+  logic    [  MSG_W:0] below_min2_chain;
   logic                below_min1;
+  logic                keep_min1;
   logic                below_min2;
+  logic    [MSG_W-1:0] min2_from;
 
+  // phase 2
   logic                pick_min2;
   logic    [MSG_W-1:0] new_mag;
   logic                new_negative;
+  logic    [SUM_W-1:0] app_a;
+  logic    [SUM_W-1:0] app_b;
+  logic    [SUM_W-1:0] app_carry;
   logic    [SUM_W-1:0] app_sum;
 
   // old record
@@ -148,30 +110,119 @@ module sop_ldpc_lane
 
   // old C2V, zero in the first iteration whatever the stale record and sign hold
   assign old_pick_min2 = i_pos == old_r.pos;
-  assign old_min = !i_old_valid ? '0 : old_pick_min2 ? old_r.min2 : old_r.min1;
-  assign old_mag = scale(old_min);
-  assign old_negative = i_old_valid && (old_r.sign ^ i_old_sign);
+  assign old_negative  = i_old_valid && (old_r.sign ^ i_old_sign);
 
-  // V2C = APP - C2V_old, the subtraction of a positive C2V by inverted operand and carry in
-  assign v2c_sum = ripple_add(
-      {i_app[APP_W-1], i_app}, SUM_W'(old_mag) ^ {SUM_W{!old_negative}}, !old_negative
-  );
-  assign v2c_negative = v2c_sum[SUM_W-1];
-  assign mag = magnitude(v2c_sum);
-
-  // min tracking, the first edge of a layer starts from MAG_MAX and takes the position
-  assign track_min1 = track_r.min1 | {MSG_W{i_first}};
-  assign track_min2 = track_r.min2 | {MSG_W{i_first}};
-  assign below_min1 = i_first || less(mag, track_r.min1);
-  assign below_min2 = less(mag, track_min2);
-
-  always_comb begin
-    track_nxt.min1 = below_min1 ? mag : track_r.min1;
-    track_nxt.min2 = below_min1 ? track_min1 : below_min2 ? mag : track_min2;
-    track_nxt.pos  = below_min1 ? i_pos : track_r.pos;
-    track_nxt.sign = (track_r.sign && !i_first) ^ v2c_negative;
+  for (genvar i = 0; i < MSG_W; i++) begin : g_old_mag
+    sop_ldpc_lane_select u_select (
+        .i_a     (old_r.min1[i]),
+        .i_take_a(i_old_valid && !old_pick_min2),
+        .i_b     (old_r.min2[i]),
+        .i_take_b(i_old_valid && old_pick_min2),
+        .o_out   (old_mag[i])
+    );
   end
 
+  // V2C = APP - C2V_old, a positive C2V subtracted by inverted operand and carry in
+  assign v2c_a = {i_app[APP_W-1], i_app};
+  assign v2c_b = SUM_W'(old_mag ^ {MSG_W{!old_negative}}) | {{(SUM_W - MSG_W) {!old_negative}}, {MSG_W{1'b0}}};
+  assign v2c_carry[0] = !old_negative;
+
+  for (genvar i = 0; i < SUM_W - 1; i++) begin : g_v2c_add
+    sop_ldpc_lane_add u_add (
+        .i_a    (v2c_a[i]),
+        .i_b    (v2c_b[i]),
+        .i_carry(v2c_carry[i]),
+        .o_sum  (v2c_sum[i]),
+        .o_carry(v2c_carry[i+1])
+    );
+  end
+
+  assign v2c_sum[SUM_W-1] = v2c_a[SUM_W-1] ^ v2c_b[SUM_W-1] ^ v2c_carry[SUM_W-1];
+  assign v2c_negative = v2c_sum[SUM_W-1];
+
+  // |V2C| as the folded sum plus one for a negative sum, clamped at 2^MSG_W - 1
+  assign folded = v2c_sum[APP_W-1:0] ^ {APP_W{v2c_negative}};
+  assign mag_carry[0] = v2c_negative;
+
+  for (genvar i = 0; i < MSG_W; i++) begin : g_increment
+    assign mag[i] = folded[i] ^ mag_carry[i];
+    assign mag_carry[i+1] = folded[i] && mag_carry[i];
+  end
+
+  assign mag_over = folded[APP_W-1:MSG_W] != '0 || mag_carry[MSG_W];
+
+  // floor(3m/4) as bits 2 and up of m + 2m
+  assign scaled_carry[1] = mag[1] && mag[0];
+
+  for (genvar i = 2; i < MSG_W; i++) begin : g_scale
+    sop_ldpc_lane_add u_add (
+        .i_a    (mag[i]),
+        .i_b    (mag[i-1]),
+        .i_carry(scaled_carry[i-1]),
+        .o_sum  (scaled[i-2]),
+        .o_carry(scaled_carry[i])
+    );
+  end
+
+  assign scaled[MSG_W-2] = mag[MSG_W-1] ^ scaled_carry[MSG_W-1];
+  assign scaled[MSG_W-1] = mag[MSG_W-1] && scaled_carry[MSG_W-1];
+  assign scaled_mag = mag_over ? SCALED_MAX : scaled;
+
+  // min tracking, the first edge of a layer starts from the maximum and takes the position
+  assign below_min1_chain[0] = 1'b0;
+  assign below_min2_chain[0] = 1'b0;
+
+  for (genvar i = 0; i < MSG_W; i++) begin : g_compare
+    sop_ldpc_lane_less u_less_min1 (
+        .i_a   (scaled_mag[i]),
+        .i_b   (track_r.min1[i]),
+        .i_less(below_min1_chain[i]),
+        .o_less(below_min1_chain[i+1])
+    );
+
+    sop_ldpc_lane_less u_less_min2 (
+        .i_a   (scaled_mag[i]),
+        .i_b   (track_r.min2[i]),
+        .i_less(below_min2_chain[i]),
+        .o_less(below_min2_chain[i+1])
+    );
+  end
+
+  assign below_min1 = i_first || below_min1_chain[MSG_W];
+  assign keep_min1  = !below_min1;
+  assign below_min2 = below_min2_chain[MSG_W];
+
+  for (genvar i = 0; i < MSG_W; i++) begin : g_min
+    sop_ldpc_lane_select u_min1 (
+        .i_a     (scaled_mag[i]),
+        .i_take_a(below_min1),
+        .i_b     (track_r.min1[i]),
+        .i_take_b(keep_min1),
+        .o_out   (track_nxt.min1[i])
+    );
+
+    sop_ldpc_lane_select u_min2 (
+        .i_a     (track_r.min1[i]),
+        .i_take_a(below_min1),
+        .i_b     (scaled_mag[i]),
+        .i_take_b(keep_min1 && below_min2),
+        .o_out   (min2_from[i])
+    );
+
+    assign track_nxt.min2[i] = i_first || min2_from[i] || (keep_min1 && !below_min2 && track_r.min2[i]);
+  end
+
+  for (genvar i = 0; i < POS_W; i++) begin : g_pos
+    sop_ldpc_lane_select u_pos (
+        .i_a     (i_pos[i]),
+        .i_take_a(below_min1),
+        .i_b     (track_r.pos[i]),
+        .i_take_b(keep_min1),
+        .o_out   (track_nxt.pos[i])
+    );
+  end
+
+  assign track_nxt.sign = (track_r.sign && !i_first) ^ v2c_negative;
   assign parity_nxt = (parity_r && !i_first) ^ i_app[APP_W-1];
 
   always_ff @(posedge i_track_clk) begin
@@ -192,13 +243,45 @@ module sop_ldpc_lane
   end
 
   // phase 2
-  assign result = i_slot ? result1_r : result0_r;
+  for (genvar i = 0; i < RECORD_W; i++) begin : g_result
+    sop_ldpc_lane_select u_select (
+        .i_a     (result0_r[i]),
+        .i_take_a(i_slot[0]),
+        .i_b     (result1_r[i]),
+        .i_take_b(i_slot[1]),
+        .o_out   (result[i])
+    );
+  end
+
   assign pick_min2 = i_write_pos == result.pos;
-  assign new_mag = scale(pick_min2 ? result.min2 : result.min1);
+
+  for (genvar i = 0; i < MSG_W; i++) begin : g_new_mag
+    sop_ldpc_lane_select u_select (
+        .i_a     (result.min1[i]),
+        .i_take_a(!pick_min2),
+        .i_b     (result.min2[i]),
+        .i_take_b(pick_min2),
+        .o_out   (new_mag[i])
+    );
+  end
+
+  // APP_new = V2C + C2V_new, a negative C2V added by inverted operand and carry in
   assign new_negative = result.sign ^ i_v2c[APP_W-1];
-  assign app_sum = ripple_add(
-      {i_v2c[APP_W-1], i_v2c}, SUM_W'(new_mag) ^ {SUM_W{new_negative}}, new_negative
-  );
+  assign app_a = {i_v2c[APP_W-1], i_v2c};
+  assign app_b = SUM_W'(new_mag ^ {MSG_W{new_negative}}) | {{(SUM_W - MSG_W) {new_negative}}, {MSG_W{1'b0}}};
+  assign app_carry[0] = new_negative;
+
+  for (genvar i = 0; i < SUM_W - 1; i++) begin : g_app_add
+    sop_ldpc_lane_add u_add (
+        .i_a    (app_a[i]),
+        .i_b    (app_b[i]),
+        .i_carry(app_carry[i]),
+        .o_sum  (app_sum[i]),
+        .o_carry(app_carry[i+1])
+    );
+  end
+
+  assign app_sum[SUM_W-1] = app_a[SUM_W-1] ^ app_b[SUM_W-1] ^ app_carry[SUM_W-1];
 
   always_ff @(posedge i_clk) begin
     app_new_r <= saturate(app_sum);

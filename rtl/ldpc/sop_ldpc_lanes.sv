@@ -273,7 +273,7 @@ module sop_ldpc_lanes
         .i_old_sign   (sign_rd_data[lane]),
         .o_v2c        (lane_v2c[lane]),
         .o_parity     (lane_parity[lane]),
-        .i_slot       (result_drain_r),
+        .i_slot       ({result_drain_r, !result_drain_r}),
         .i_write_pos  (write_d1_r.pos),
         .i_v2c        (fifo_rd_data[lane*APP_W+:APP_W]),
         .i_hard       (fifo_rd_data[HARD_LSB+lane]),
