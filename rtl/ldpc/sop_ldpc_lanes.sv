@@ -55,12 +55,18 @@ module sop_ldpc_lanes
 
   // layer storage in the lanes
   logic                                      track_full_r;
-  logic        [          1:0]               result_full_r;
-  logic                                      result_fill_r;
-  logic                                      result_drain_r;
+  logic                                      track_full_nxt;
+  logic        [          1:0]               finished_r;
+  logic        [          1:0]               finished_nxt;
+  logic        [          1:0]               finished_left;
   logic                                      copy;
+  logic                                      head_load;
+  logic                                      queued_load;
   logic                                      layer_end;
   logic                                      layer_release;
+  logic                                      release_nxt;
+  logic        [          1:0]               head_from_nxt;
+  logic        [          1:0]               head_from_r;
 
   // record and sign memories
   logic                                      record_read;
@@ -77,8 +83,8 @@ module sop_ldpc_lanes
   // gated clocks of the lane state
   logic                                      old_clk;
   logic                                      track_clk;
-  logic                                      result0_clk;
-  logic                                      result1_clk;
+  logic                                      head_clk;
+  logic                                      queued_clk;
 
   // lane results
   logic        [    LANES-1:0]               lane_used;
@@ -130,33 +136,37 @@ module sop_ldpc_lanes
   assign record_write = write_d1_valid_r && !record_done_r && !record_read;
   assign record_addr = record_read ? issue_d1_r.layer : write_d1_r.layer;
 
-  // layer storage, one tracking set at V and two result sets for phase 2
+  // Layer storage: a tracking set at V, the head layer in phase 2 and one layer queued
+  // behind it. A finished layer is copied from the tracking set into the head, or into
+  // the queue while the head is busy, and the queue moves up when the head is released.
   assign layer_end = v_valid_r && v_last_r;
   assign layer_release = write_d1_valid_r && write_d1_r.last;
-  assign copy = track_full_r && !result_full_r[result_fill_r];
+  assign finished_left = finished_r - 2'(layer_release);
+  assign copy = track_full_r && finished_left != 2'd2;
+  assign head_load = (layer_release && finished_r == 2'd2) || (copy && finished_left == 2'd0);
+  assign queued_load = copy && finished_left == 2'd1;
+  assign track_full_nxt = (track_full_r && !copy) || layer_end;
+  assign finished_nxt = finished_left + 2'(copy);
+
+  // the head load select of the next cycle, registered because it fans out to every lane
+  assign release_nxt = i_write_valid && i_write.last;
+  always_comb begin
+    logic [1:0] left_nxt;
+    left_nxt = finished_nxt - 2'(release_nxt);
+    head_from_nxt[0] = track_full_nxt && left_nxt == 2'd0;
+    head_from_nxt[1] = !head_from_nxt[0];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      track_full_r   <= 1'b0;
-      result_full_r  <= '0;
-      result_fill_r  <= 1'b0;
-      result_drain_r <= 1'b0;
-      record_done_r  <= 1'b0;
+      track_full_r  <= 1'b0;
+      finished_r    <= '0;
+      head_from_r   <= '0;
+      record_done_r <= 1'b0;
     end else begin
-      track_full_r <= (track_full_r && !copy) || layer_end;
-      for (int slot = 0; slot < 2; slot++) begin
-        if (copy && result_fill_r == 1'(slot)) begin
-          result_full_r[slot] <= 1'b1;
-        end else if (layer_release && result_drain_r == 1'(slot)) begin
-          result_full_r[slot] <= 1'b0;
-        end
-      end
-      if (copy) begin
-        result_fill_r <= !result_fill_r;
-      end
-      if (layer_release) begin
-        result_drain_r <= !result_drain_r;
-      end
+      track_full_r  <= track_full_nxt;
+      finished_r    <= finished_nxt;
+      head_from_r   <= head_from_nxt;
       record_done_r <= (record_done_r || record_write) && !layer_release;
     end
   end
@@ -241,18 +251,18 @@ module sop_ldpc_lanes
       .o_clk    (track_clk)
   );
 
-  sop_clock_gate u_result0_gate (
+  sop_clock_gate u_head_gate (
       .i_clk    (i_clk),
-      .i_en     (copy && !result_fill_r),
+      .i_en     (head_load),
       .i_test_en(1'b0),
-      .o_clk    (result0_clk)
+      .o_clk    (head_clk)
   );
 
-  sop_clock_gate u_result1_gate (
+  sop_clock_gate u_queued_gate (
       .i_clk    (i_clk),
-      .i_en     (copy && result_fill_r),
+      .i_en     (queued_load),
       .i_test_en(1'b0),
-      .o_clk    (result1_clk)
+      .o_clk    (queued_clk)
   );
 
   // lanes
@@ -260,26 +270,26 @@ module sop_ldpc_lanes
     assign lane_used[lane] = Z_W'(lane) < i_z;
 
     sop_ldpc_lane u_lane (
-        .i_clk        (i_clk),
-        .i_old_clk    (old_clk),
-        .i_track_clk  (track_clk),
-        .i_result0_clk(result0_clk),
-        .i_result1_clk(result1_clk),
-        .i_old_record (record_rd_data[lane]),
-        .i_app        (i_app[lane]),
-        .i_first      (v_first_r),
-        .i_old_valid  (!v_iter0_r),
-        .i_pos        (v_pos_r),
-        .i_old_sign   (sign_rd_data[lane]),
-        .o_v2c        (lane_v2c[lane]),
-        .o_parity     (lane_parity[lane]),
-        .i_slot       ({result_drain_r, !result_drain_r}),
-        .i_write_pos  (write_d1_r.pos),
-        .i_v2c        (fifo_rd_data[lane*APP_W+:APP_W]),
-        .i_hard       (fifo_rd_data[HARD_LSB+lane]),
-        .o_record     (record_wr_data[lane]),
-        .o_app_new    (o_app_new[lane]),
-        .o_flip       (lane_flip[lane])
+        .i_clk       (i_clk),
+        .i_old_clk   (old_clk),
+        .i_track_clk (track_clk),
+        .i_head_clk  (head_clk),
+        .i_queued_clk(queued_clk),
+        .i_old_record(record_rd_data[lane]),
+        .i_app       (i_app[lane]),
+        .i_first     (v_first_r),
+        .i_old_valid (!v_iter0_r),
+        .i_pos       (v_pos_r),
+        .i_old_sign  (sign_rd_data[lane]),
+        .o_v2c       (lane_v2c[lane]),
+        .o_parity    (lane_parity[lane]),
+        .i_head_from (head_from_r),
+        .i_write_pos (write_d1_r.pos),
+        .i_v2c       (fifo_rd_data[lane*APP_W+:APP_W]),
+        .i_hard      (fifo_rd_data[HARD_LSB+lane]),
+        .o_record    (record_wr_data[lane]),
+        .o_app_new   (o_app_new[lane]),
+        .o_flip      (lane_flip[lane])
     );
   end
 
@@ -308,13 +318,14 @@ module sop_ldpc_lanes
   assign o_flip = flip_r;
 
 `ifndef SYNTHESIS
-  logic [FIFO_ADDR_W:0]      fifo_fill;
-  logic [          1:0]      issue_d2_slot_r;
-  logic [          1:0]      v_slot_r;
-  logic [          1:0]      track_slot_r;
-  logic [          1:0][1:0] result_slot_r;
-  logic [          3:0]      busy_r;
-  logic [          3:0]      phase1_done_r;
+  logic [FIFO_ADDR_W:0] fifo_fill;
+  logic [          1:0] issue_d2_slot_r;
+  logic [          1:0] v_slot_r;
+  logic [          1:0] track_slot_r;
+  logic [          1:0] head_slot_r;
+  logic [          1:0] queued_slot_r;
+  logic [          3:0] busy_r;
+  logic [          3:0] phase1_done_r;
 
   assign fifo_fill = fifo_wr_ptr_r - fifo_rd_ptr_r;
 
@@ -325,8 +336,11 @@ module sop_ldpc_lanes
     if (v_valid_r && v_first_r) begin
       track_slot_r <= v_slot_r;
     end
-    if (copy) begin
-      result_slot_r[result_fill_r] <= track_slot_r;
+    if (head_load) begin
+      head_slot_r <= head_from_r[0] ? track_slot_r : queued_slot_r;
+    end
+    if (queued_load) begin
+      queued_slot_r <= track_slot_r;
     end
     if (!i_rst_n || i_start) begin
       busy_r        <= '0;
@@ -367,8 +381,12 @@ module sop_ldpc_lanes
       i_write_valid |-> phase1_done_r[i_write.slot]);
   a_write_in_layer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_d1_valid_r |-> result_full_r[result_drain_r]
-      && result_slot_r[result_drain_r] == write_d1_r.slot);
+      write_d1_valid_r |-> finished_r != '0 && head_slot_r == write_d1_r.slot);
+  a_head_select_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_load |-> head_from_r[0] == (copy && finished_left == 2'd0));
+  a_finished_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finished_r != 2'd3);
   a_tracking_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       v_valid_r && v_first_r |-> !track_full_r || copy);

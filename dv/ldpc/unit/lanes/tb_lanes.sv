@@ -2,7 +2,7 @@ module tb_lanes;
   import sop_ldpc_pkg::*;
   import tb_lanes_ref_pkg::*;
 
-  localparam int CODE_BLOCKS = 48;
+  localparam int CODE_BLOCKS = 120;
   localparam int SHOWN = 12;
   localparam int IDLE_LIMIT = 2000;
   localparam int LAYERS_IN_FLIGHT = 3;
@@ -386,6 +386,7 @@ module tb_lanes;
     int tail;
     int layer;
     layer_run run;
+    string    note;
 
     shape  = block % 4;
     layers = pick(4, 8);
@@ -441,6 +442,7 @@ module tb_lanes;
 
     // speculative edges of the next iteration, issued until the stop decision and never written
     tail  = abandon ? pick(1, degrees[0] + degrees[1] + 2) : 0;
+    note  = abandon ? ", abandoned tail" : "";
     layer = 0;
     while (tail > 0) begin
       run = new(layer, degrees[layer], bases[layer], iterations == 0, 1'b1, z_value);
@@ -449,8 +451,7 @@ module tb_lanes;
       layer++;
     end
     $display("block %0d: %0d layers, %0d edges, %0d iterations, Z %0d, issue %0d%%, write %0d%%%s",
-             block, layers, total, iterations, z_value, issue_percent, write_percent,
-             abandon ? ", abandoned tail" : "");
+             block, layers, total, iterations, z_value, issue_percent, write_percent, note);
   endfunction
 
   task automatic tick();
@@ -459,7 +460,7 @@ module tb_lanes;
     if ((dut.write_d1_valid_r && !dut.record_done_r && dut.record_read) === 1'b1) begin
       cover_record_deferred++;
     end
-    if (dut.result_full_r == 2'b11 && dut.track_full_r) begin
+    if (dut.finished_r == 2'd2 && dut.track_full_r) begin
       cover_third_result++;
     end
   endtask
