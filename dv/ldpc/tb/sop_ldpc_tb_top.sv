@@ -955,13 +955,20 @@ module sop_ldpc_tb_top;
     int list[$];
     int waited = 0;
     int limit = 0;
+    int longest = 0;
     new_data_list(DESC_DEPTH + 24, list);
     if (list.size() == 0) fail_now("result_stall needs new-data code blocks");
-    foreach (list[i]) limit += bound_of(list[i]) + cb_desc[list[i]].e;
+    foreach (list[i]) begin
+      limit += bound_of(list[i]) + cb_desc[list[i]].e;
+      if (bound_of(list[i]) > longest) longest = bound_of(list[i]);
+    end
 
+    // Both ports must stay stalled for longer than any decode, so that a
+    // pause while the decoder catches up is not taken for the back-pressure.
     u_sink.stall = 1'b1;
     foreach (list[i]) void'(submit(list[i]));
-    while (!(u_job.busy && u_job.wait_cycles > 64 && u_llr.busy && u_llr.wait_cycles > 64)) begin
+    while (!(u_job.busy && u_job.wait_cycles > longest && u_llr.busy &&
+             u_llr.wait_cycles > longest)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) fail_now("the input ports never both stalled");
@@ -975,9 +982,7 @@ module sop_ldpc_tb_top;
     // nothing moves while the result port is held
     begin
       int moved = 0;
-      repeat (4 * bound_of(
-          list[0]
-      )) begin
+      repeat (longest) begin
         @(posedge clk);
         if ((job_tvalid_s && job_tready_s) || (llr_tvalid_s && llr_tready_s)) moved++;
       end
