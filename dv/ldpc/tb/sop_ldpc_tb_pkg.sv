@@ -46,7 +46,6 @@ package sop_ldpc_tb_pkg;
   localparam int HARQ_WORDS = 8192;
   localparam int E_LIMIT = 131064;
   localparam int LLR_START_LIMIT = 256;
-  localparam int CYCLES_MAX = 65535;
 
   // targets
   localparam int T1_TARGET = 86500;

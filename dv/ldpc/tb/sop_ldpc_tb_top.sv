@@ -236,7 +236,7 @@ module sop_ldpc_tb_top;
   int verbose_count;
   int bounds_checked;
   int bounds_skipped;
-  longint not_ready_cycle;
+  longint stalled_cycle;
 
   // register model, from the results seen since the last reset or clear
   int count_results;
@@ -553,7 +553,7 @@ module sop_ldpc_tb_top;
 
     // cycle bound, only where the result port was ready since the load began
     if (status <= ST_FAIL && why == "") begin
-      if (cycles >= CYCLES_MAX || not_ready_cycle >= header_cycle - longint'(cycles)) begin
+      if (stalled_cycle >= header_cycle - longint'(cycles)) begin
         bounds_skipped++;
       end else begin
         int bound = bound_of(cb);
@@ -596,7 +596,7 @@ module sop_ldpc_tb_top;
   initial begin : watchdog
     forever begin
       @(posedge clk);
-      if (rst_n_s && !res_tready_s) not_ready_cycle = cycle;
+      if (rst_n_s && res_tvalid_s && !res_tready_s) stalled_cycle = cycle;
 
       if ((job_tvalid_s && job_tready_s) || (llr_tvalid_s && llr_tready_s) ||
           (res_tvalid_s && res_tready_s)) begin
@@ -884,7 +884,7 @@ module sop_ldpc_tb_top;
   task automatic finish_test();
     int missing = expected_queue.size();
     check(missing == 0, $sformatf("%0d code blocks without a result", missing));
-    $display("cycle bound checked on %0d code blocks, %0d not checked (result port not ready)",
+    $display("cycle bound checked on %0d code blocks, %0d not checked (result port stalled)",
              bounds_checked, bounds_skipped);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "%s failed", test_name);
@@ -1499,7 +1499,7 @@ module sop_ldpc_tb_top;
     verbose_count = 0;
     bounds_checked = 0;
     bounds_skipped = 0;
-    not_ready_cycle = -1;
+    stalled_cycle = -1;
     watchdog_count = 0;
     stall_count = 0;
     file_cbs = 0;
