@@ -329,7 +329,9 @@ module sop_ldpc_tb_top;
       case (tokens[0])
         "D": begin
           cb_desc_t desc;
-          if (stage != "" && stage != "R") $fatal(1, "%s: D line inside a code block", where);
+          if (!(stage inside {"", "R", "S", "H"})) begin
+            $fatal(1, "%s: D line inside a code block", where);
+          end
           if (tokens.size() != 14) $fatal(1, "%s: D line needs 13 fields", where);
           desc.tag = to_int(tokens[1], where);
           desc.bg = to_int(tokens[2], where);
@@ -385,7 +387,9 @@ module sop_ldpc_tb_top;
           stage = "R";
         end
         "S": begin
-          if (stage != "" && stage != "R") $fatal(1, "%s: S line inside a code block", where);
+          if (!(stage inside {"", "R", "S", "H"})) begin
+            $fatal(1, "%s: S line inside a code block", where);
+          end
           sync_first.push_back(harq_address.size());
           sync_count.push_back(0);
           sync = sync_first.size() - 1;
@@ -936,17 +940,22 @@ module sop_ldpc_tb_top;
   endtask
 
   task automatic test_throughput(int target);
-    int first;
+    int first = -1;
     longint elapsed;
-    check(file_cbs == THROUGHPUT_CBS && events.size() == THROUGHPUT_CBS, $sformatf(
+    check(file_cbs == THROUGHPUT_CBS, $sformatf(
           "the throughput set has %0d code blocks, not %0d", file_cbs, THROUGHPUT_CBS));
-    first = submit(0);
-    for (int cb = 1; cb < file_cbs; cb++) void'(submit(cb));
+    foreach (events[i]) begin
+      if (events[i] >= 0) begin
+        int ticket = submit(events[i]);
+        if (first < 0) first = ticket;
+      end
+    end
     wait_idle();
     elapsed = ticket_last_cycle[ticket_cb.size()-1] - u_job.first_cycle(first);
     $display("throughput: %0d cycles for %0d CBs", elapsed, file_cbs);
     check(elapsed <= longint'(target), $sformatf(
           "throughput %0d cycles over the target %0d", elapsed, target));
+    foreach (events[i]) if (events[i] < 0) check_sync(-1 - events[i]);
     check_registers();
   endtask
 
