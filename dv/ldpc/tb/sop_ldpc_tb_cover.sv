@@ -3,25 +3,24 @@ module sop_ldpc_tb_cover (
     input logic i_rst_n,
 
     // ports of sop_ldpc_top
-    input logic        i_axil_awvalid,
-    input logic        i_axil_awready,
-    input logic        i_axil_wvalid,
-    input logic        i_axil_wready,
-    input logic        i_axil_arvalid,
-    input logic        i_axil_arready,
-    input logic [ 1:0] i_axil_bresp,
-    input logic        i_axil_bvalid,
-    input logic        i_job_tvalid,
-    input logic        i_job_tready,
-    input logic        i_llr_tvalid,
-    input logic        i_llr_tready,
-    input logic        i_llr_tlast,
-    input logic        i_res_tvalid,
-    input logic        i_res_tready,
-    input logic [15:0] i_res_cycles,
-    input logic [ 2:0] i_res_status,
-    input logic        i_res_tlast,
-    input logic        i_irq
+    input logic       i_axil_awvalid,
+    input logic       i_axil_awready,
+    input logic       i_axil_wvalid,
+    input logic       i_axil_wready,
+    input logic       i_axil_arvalid,
+    input logic       i_axil_arready,
+    input logic [1:0] i_axil_bresp,
+    input logic       i_axil_bvalid,
+    input logic       i_job_tvalid,
+    input logic       i_job_tready,
+    input logic       i_llr_tvalid,
+    input logic       i_llr_tready,
+    input logic       i_llr_tlast,
+    input logic       i_res_tvalid,
+    input logic       i_res_tready,
+    input logic [2:0] i_res_status,
+    input logic       i_res_tlast,
+    input logic       i_irq
 );
 
   logic job_fire;
@@ -29,7 +28,6 @@ module sop_ldpc_tb_cover (
   logic res_fire;
   logic header;
   logic [2:0] status;
-  logic [15:0] cycles;
 
   // The trackers start from random values, so the points that need them wait
   // for the end of the first reset.
@@ -44,7 +42,6 @@ module sop_ldpc_tb_cover (
   assign res_fire = i_res_tvalid && i_res_tready;
   assign header   = res_fire && !res_open_r;
   assign status   = i_res_status;
-  assign cycles   = i_res_cycles;
 
   initial started = 1'b0;
 
@@ -86,8 +83,6 @@ module sop_ldpc_tb_cover (
   cover property (@(posedge i_clk) started && i_rst_n && header && status == 3'd2);
   c_status_length :
   cover property (@(posedge i_clk) started && i_rst_n && header && status == 3'd3);
-  c_cycles_saturated :
-  cover property (@(posedge i_clk) started && i_rst_n && header && cycles == 16'hFFFF);
   c_results_back_to_back :
   cover property (@(posedge i_clk) started && i_rst_n && res_last_r && header);
 

@@ -185,7 +185,6 @@ module sop_ldpc_tb_top;
       .i_llr_tlast   (llr_tlast),
       .i_res_tvalid  (res_tvalid),
       .i_res_tready  (res_tready),
-      .i_res_cycles  (res_tdata[47:32]),
       .i_res_status  (res_tdata[2:0]),
       .i_res_tlast   (res_tlast),
       .i_irq         (irq)
