@@ -596,6 +596,12 @@ module sop_ldpc_tb_top;
     $fatal(1, "%s failed", test_name);
   endfunction
 
+  // the oldest pending code block, counted once its descriptor and packet are in
+  int watch_ticket = -1;
+  int watch_cb;
+  int watch_limit;
+  bit watch_started;
+
   initial begin : watchdog
     forever begin
       @(posedge clk);
@@ -615,20 +621,21 @@ module sop_ldpc_tb_top;
       if (!rst_n_s || expected_queue.size() == 0) begin
         watchdog_count = 0;
       end else begin
-        int ticket;
-        int cb;
-        int limit;
-        ticket = expected_queue[0];
-        cb = ticket_cb[ticket];
-        limit = START_SLACK + cb_desc[cb].e % 131072;
-        if (!rejected(cb_desc[cb], lifting_sizes, LANES)) limit += bound_of(cb);
-        if (job_done(ticket) && packet_done(ticket) && res_tready_s) watchdog_count++;
-        if (watchdog_count > limit) begin
+        if (expected_queue[0] != watch_ticket) begin
+          watch_ticket = expected_queue[0];
+          watch_cb = ticket_cb[watch_ticket];
+          watch_limit = START_SLACK + cb_desc[watch_cb].e % 131072;
+          if (!rejected(cb_desc[watch_cb], lifting_sizes, LANES)) watch_limit += bound_of(watch_cb);
+          watch_started = 1'b0;
+        end
+        if (!watch_started) watch_started = job_done(watch_ticket) && packet_done(watch_ticket);
+        if (watch_started && res_tready_s) watchdog_count++;
+        if (watchdog_count > watch_limit) begin
           fail_now($sformatf(
                    "watchdog: no result for code block %0d (tag %04h) within %0d cycles",
-                   cb,
-                   cb_desc[cb].tag,
-                   limit
+                   watch_cb,
+                   cb_desc[watch_cb].tag,
+                   watch_limit
                    ));
         end
       end
