@@ -70,6 +70,8 @@ def parse(path):
         if kind == "repeat":
             stack.append((int(rest[0]), []))
         elif kind == "end":
+            if len(stack) == 1:
+                raise ValueError(f"{path}:{number}: end without repeat")
             times, body = stack.pop()
             stack[-1][1].extend(body * times)
         elif kind in ("cb", "sync"):
@@ -114,7 +116,7 @@ def make_descriptor(fields, tag, occurrence):
         region=int(fields.get("region", 0)) + (occurrence * step) % wrap,
         mode=MODES[fields.get("mode", "new")],
     )
-    desc.beats()
+    desc.job_beats()
     return desc
 
 
@@ -251,7 +253,7 @@ def write(out, case, lanes, seed, transactions, results, checks):
         if beats:
             lines.append(f"B {beats}")
             for start in range(0, len(soft), VALUES_PER_LINE):
-                lines.append("L " + " ".join(str(int(v)) for v in soft[start : start + VALUES_PER_LINE]))
+                lines.append("L " + " ".join(map(str, soft[start : start + VALUES_PER_LINE].tolist())))
         words = " ".join(f"{word:016x}" for word in result.words())
         lines.append(f"R {result.status} {result.iterations} {result.length} {words}".rstrip())
     lines.append("S")
