@@ -85,9 +85,14 @@ interleaved by word address (bank = address bit 0). A request is read,
 added with saturation to [−31, 31] and written back. A request that meets its
 word still in the pipeline takes the newer value by forwarding, so the
 additions happen exactly in request order. For new data a first-touch bit per
-region word (at most 792) selects a plain write of the request lanes with
-zeros in the others, and zero fill afterwards writes the words whose bit is
-still clear. The loader has priority over combining, which has priority over
+region word (at most 792), held in a register-file macro, makes the first
+request to a word add its lanes to zeros, through the same saturating adders,
+and write zeros in the other lanes. Zero fill starts with the combine and
+writes, in bank cycles that neither the loader nor combining uses, the words
+whose bit is still clear. A word that zero fill reaches before its first
+request ends the same, because the first request writes zeros in its other
+lanes. The combine is done when the last request is written and zero fill has
+passed every word of the region. The loader has priority over combining, which has priority over
 zero fill.
 
 Decode pipeline
@@ -137,6 +142,35 @@ assigned round robin in issue order, and the core does not issue the first
 edge of a fourth layer before the oldest layer's last write. The V2C FIFO has
 64 entries and holds three layers of degree 19.
 
+Edge order
+~~~~~~~~~~
+
+The edges of every layer are stored in the order in which they are read and
+written back. ``scripts/gen_ldpc_tables.py`` starts from an order that puts the
+columns shared with the next layer first and those shared with the previous
+layer last, then improves it by simulated annealing over moves of one edge
+within its layer (40,000 moves per base graph, fixed seed). Each order is scored
+by the cycle model ``scripts/ldpc_schedule.py``. The model issues one edge a
+cycle in ROM order. A read of a column waits until the cycle after its write
+(W + 1). Phase 2 of a layer starts in the cycle after its last V and after the
+phase 2 of the layer before, and at most three layers are in flight. The score
+is the steady-state cycles per iteration at the full layer count, with base
+graph 1 also weighed at 5 layers. Layer 0 waits for the last decoded layer, so
+other layer counts give other figures, which the model prints.
+
+=========== ====== ===== ========== ====== =====================
+Base graph  Layers Edges Cycles per Stall  Cycles for 8
+                         iteration  cycles iterations
+=========== ====== ===== ========== ====== =====================
+1           46     316   416        100    3,337
+1           5      79    109        30     878
+2           42     197   291        94     2,336
+=========== ====== ===== ========== ====== =====================
+
+The first-cut order gave 445, 123 and 308 cycles per iteration. Cycles for 8
+iterations run from the first issue to the last write-back, without the graph
+unit's start or the stop decision.
+
 Stop rule and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -146,8 +180,9 @@ of the iteration's last layer. Phase 1 of the next iteration has usually
 started by then. Reads do not change the APP memory, and the rotation table
 changes only at W, so an abandoned phase 1 leaves both correct. The core then
 lets the reads in flight leave the pipe, stops the graph unit and starts the
-readout. The lanes' state from abandoned reads is cleared at the next decode
-start.
+readout. Write-backs of the abandoned iteration are dropped. The scoreboard,
+the slots, the replay queue and the lanes' state left by abandoned reads are
+cleared at the next decode start.
 
 Readout
 ~~~~~~~
@@ -166,17 +201,18 @@ Storage             Organization                       Ports  ASAP7 macros (LANE
 =================== ================================== ====== =========================
 APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128x64
                     write enables
-V2C FIFO            64 x LANES x 8 bits                1R1W   48 fakeregfile_64x64
+V2C FIFO            64 x LANES x 9 bits (V2C and the   1R1W   54 fakeregfile_64x64
+                    read hard decision)
 C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x256
 edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
 output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
-transposition       one block of symbols per row,      1R1W   register-file macros
+transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x64
                     double-buffered
+first-touch bits    792 bits                           1R1W   1 fakeregfile_64x64
 base-graph ROM,     constants and flops                       none
 rotation table,
-scoreboard,
-first-touch bits
+scoreboard
 =================== ================================== ====== =========================
 
 Every RAM is instantiated through ``sop_ram_1r1w`` or ``sop_ram_1rw``. For
