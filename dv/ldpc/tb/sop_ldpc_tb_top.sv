@@ -1250,7 +1250,7 @@ module sop_ldpc_tb_top;
     axil_write(REG_IRQ_ENABLE, 32'h2, 4'hF, 0, 4, response);
     reg_expect(REG_IRQ_ENABLE, 2, "IRQ_ENABLE after address ahead of data", 32'h3);
 
-    // read and write of one register in one cycle
+    // read and write of one register in one cycle and in the cycles after
     met = 1'b0;
     for (int i = 0; i < 4; i++) begin
       logic [1:0] old_value = (i % 2 == 0) ? 2'h2 : 2'h1;
@@ -1258,7 +1258,10 @@ module sop_ldpc_tb_top;
       logic [1:0] read_response;
       fork
         axil_write(REG_IRQ_ENABLE, {30'b0, ~old_value}, 4'hF, 0, 0, write_response);
-        axil_read(REG_IRQ_ENABLE, data, read_response);
+        begin
+          repeat (i) @(posedge clk);
+          axil_read(REG_IRQ_ENABLE, data, read_response);
+        end
       join
       met |= (u_axil.write_accept_cycle == u_axil.read_accept_cycle);
       check(write_response == RESP_OKAY && read_response == RESP_OKAY,
@@ -1272,7 +1275,6 @@ module sop_ldpc_tb_top;
           u_axil.write_accept_cycle,
           data
           ));
-      repeat (i) @(posedge clk);
     end
     check(met, "a read and a write were never accepted in one cycle");
     reg_write(REG_IRQ_ENABLE, 32'h0);
