@@ -15,6 +15,10 @@ rtl/ldpc/sop_ldpc_host_regs.sv
 rtl/ldpc/sop_ldpc_host_result.sv
 rtl/ldpc/sop_ldpc_host_seq.sv
 rtl/ldpc/sop_ldpc_host_setup.sv
+rtl/ldpc/sop_ldpc_lane.sv
+rtl/ldpc/sop_ldpc_lane_less.sv
+rtl/ldpc/sop_ldpc_lane_ripple.sv
+rtl/ldpc/sop_ldpc_lane_select.sv
 rtl/ldpc/sop_ldpc_lanes.sv
 rtl/ldpc/sop_ldpc_output.sv
 rtl/ldpc/sop_ldpc_output_crc.sv
