@@ -135,7 +135,7 @@ W = P+2 The core writes APP_new at the edge's column, sets r_c to the edge's
 A column read at I of layer l can be read again by layer l+1 at W+1. When the
 last edge of layer l issues at T, the first write of layer l is at T+6 and a
 read that waits for it issues at T+7, so the read-to-visible-write loop is
-seven cycles (``LOOP_CYCLES``).
+seven cycles.
 
 Up to three layers are in flight. Each has a slot of min state in every lane,
 assigned round robin in issue order, and the core does not issue the first

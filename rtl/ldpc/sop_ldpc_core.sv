@@ -147,7 +147,7 @@ module sop_ldpc_core
   logic                                            phase2_ready;
   logic                                            pop;
   writeback_t                                      wb_nxt;
-  writeback_t [               1:0]                 wb_r;
+  writeback_t [  WRITE_TO_APP-1:0]                 wb_r;
   writeback_t                                      wb;
   logic                                            wb_live;
 
@@ -325,7 +325,7 @@ module sop_ldpc_core
     end
   end
 
-  assign wb      = wb_r[1];
+  assign wb      = wb_r[WRITE_TO_APP-1];
   assign wb_live = wb.valid && decoding;
   // The loader's write is taken a cycle late, so the write mask of each group comes
   // from a flop. Every mask bit drives a macro pin, and a gate would drive them all.
@@ -496,7 +496,7 @@ module sop_ldpc_core
       wb_r           <= '0;
     end else begin
       ready_layers_r <= ready_layers_nxt;
-      wb_r           <= {wb_r[0], wb_nxt};
+      wb_r           <= {wb_r[WRITE_TO_APP-2:0], wb_nxt};
     end
   end
 

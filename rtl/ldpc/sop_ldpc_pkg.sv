@@ -198,8 +198,7 @@ package sop_ldpc_pkg;
   parameter int HDR_CYCLES_LSB = 32;
   parameter int HDR_TAG_LSB = 48;
 
-  // read-to-visible-write loop of the decode pipeline
-  parameter int LOOP_CYCLES = 7;
+  // decode pipeline latencies
   parameter int SHIFT_LATENCY = 2;
   parameter int ISSUE_TO_APP = 3;
   parameter int WRITE_TO_APP = 2;

@@ -11,6 +11,10 @@ module sop_ldpc_shift
     output logic [LANES-1:0][APP_W-1:0] o_data
 );
 
+  if (SHIFT_LATENCY != 2) begin : g_latency
+    $error("the network has exactly two register stages");
+  end
+
   // Lanes below the wrap point (z - delta) take lane i + delta and the lanes from the wrap point
   // up to z take lane i + delta - z, so the rotation is built from two shifts without wrap-around
   // and a merge. A stage moves by 0, 1 or 2 steps from one-hot selects held in flops, which the
