@@ -38,14 +38,13 @@ module sop_ldpc_lanes
   logic                                      issue_d2_last_r;
   logic                                      issue_d2_iter0_r;
   logic                                      v_valid_r;
-  logic        [    POS_W-1:0]               v_pos_r;
-  logic                                      v_first_r;
   logic                                      v_last_r;
-  logic                                      v_iter0_r;
 
   // write pipeline, P+1
   logic                                      write_d1_valid_r;
-  lane_write_t                               write_d1_r;
+  logic        [   EDGE_W-1:0]               write_d1_index_r;
+  logic        [  LAYER_W-1:0]               write_d1_layer_r;
+  logic                                      write_d1_last_r;
 
   // V2C FIFO
   logic        [FIFO_ADDR_W:0]               fifo_wr_ptr_r;
@@ -66,7 +65,6 @@ module sop_ldpc_lanes
   logic                                      layer_release;
   logic                                      release_nxt;
   logic        [          1:0]               head_from_nxt;
-  logic        [          1:0]               head_from_r;
 
   // record and sign memories
   logic                                      record_read;
@@ -118,11 +116,10 @@ module sop_ldpc_lanes
     issue_d2_first_r <= issue_d1_r.first;
     issue_d2_last_r  <= issue_d1_r.last;
     issue_d2_iter0_r <= issue_d1_r.iter0;
-    v_pos_r          <= issue_d2_pos_r;
-    v_first_r        <= issue_d2_first_r;
     v_last_r         <= issue_d2_last_r;
-    v_iter0_r        <= issue_d2_iter0_r;
-    write_d1_r       <= i_write;
+    write_d1_index_r <= i_write.index;
+    write_d1_layer_r <= i_write.layer;
+    write_d1_last_r  <= i_write.last;
   end
 
   // memory reads ahead of V, the record at I+1 and the edge signs at I+2
@@ -134,13 +131,13 @@ module sop_ldpc_lanes
   // takes the port first, and at most two layers can start during the phase 2 of
   // one layer, so a layer of three or more edges always finds a free cycle.
   assign record_write = write_d1_valid_r && !record_done_r && !record_read;
-  assign record_addr = record_read ? issue_d1_r.layer : write_d1_r.layer;
+  assign record_addr = record_read ? issue_d1_r.layer : write_d1_layer_r;
 
   // Layer storage: a tracking set at V, the head layer in phase 2 and one layer queued
   // behind it. A finished layer is copied from the tracking set into the head, or into
   // the queue while the head is busy, and the queue moves up when the head is released.
   assign layer_end = v_valid_r && v_last_r;
-  assign layer_release = write_d1_valid_r && write_d1_r.last;
+  assign layer_release = write_d1_valid_r && write_d1_last_r;
   assign finished_left = finished_r - 2'(layer_release);
   assign copy = track_full_r && finished_left != 2'd2;
   assign head_load = (layer_release && finished_r == 2'd2) || (copy && finished_left == 2'd0);
@@ -148,7 +145,7 @@ module sop_ldpc_lanes
   assign track_full_nxt = (track_full_r && !copy) || layer_end;
   assign finished_nxt = finished_left + 2'(copy);
 
-  // the head load select of the next cycle, registered because it fans out to every lane
+  // the head load select of the next cycle, registered in the groups
   assign release_nxt = i_write_valid && i_write.last;
   always_comb begin
     logic [1:0] left_nxt;
@@ -161,12 +158,12 @@ module sop_ldpc_lanes
     if (!i_rst_n || i_start) begin
       track_full_r  <= 1'b0;
       finished_r    <= '0;
-      head_from_r   <= '0;
+
       record_done_r <= 1'b0;
     end else begin
       track_full_r  <= track_full_nxt;
       finished_r    <= finished_nxt;
-      head_from_r   <= head_from_nxt;
+
       record_done_r <= (record_done_r || record_write) && !layer_release;
     end
   end
@@ -215,7 +212,7 @@ module sop_ldpc_lanes
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_wr_en  (write_d1_valid_r),
-      .i_wr_addr(write_d1_r.index),
+      .i_wr_addr(write_d1_index_r),
       .i_wr_data(sign_wr_data),
       .i_wr_mask('1),
       .i_rd_en  (sign_read),
@@ -265,31 +262,43 @@ module sop_ldpc_lanes
       .o_clk    (queued_clk)
   );
 
-  // lanes
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  // lanes, in groups with their own copies of the lane controls
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_used
     assign lane_used[lane] = Z_W'(lane) < i_z;
+  end
 
-    sop_ldpc_lane u_lane (
-        .i_clk       (i_clk),
-        .i_old_clk   (old_clk),
-        .i_track_clk (track_clk),
-        .i_head_clk  (head_clk),
-        .i_queued_clk(queued_clk),
-        .i_old_record(record_rd_data[lane]),
-        .i_app       (i_app[lane]),
-        .i_first     (v_first_r),
-        .i_old_valid (!v_iter0_r),
-        .i_pos       (v_pos_r),
-        .i_old_sign  (sign_rd_data[lane]),
-        .o_v2c       (lane_v2c[lane]),
-        .o_parity    (lane_parity[lane]),
-        .i_head_from (head_from_r),
-        .i_write_pos (write_d1_r.pos),
-        .i_v2c       (fifo_rd_data[lane*APP_W+:APP_W]),
-        .i_hard      (fifo_rd_data[HARD_LSB+lane]),
-        .o_record    (record_wr_data[lane]),
-        .o_app_new   (o_app_new[lane]),
-        .o_flip      (lane_flip[lane])
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    localparam int FIRST = group * GROUP_LANES;
+
+    logic [GROUP_LANES-1:0][APP_W-1:0] group_v2c;
+    logic [GROUP_LANES-1:0]            group_hard;
+
+    for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_fifo_lane
+      assign group_v2c[lane]  = fifo_rd_data[(FIRST+lane)*APP_W+:APP_W];
+      assign group_hard[lane] = fifo_rd_data[HARD_LSB+FIRST+lane];
+    end
+
+    sop_ldpc_lanes_group u_group (
+        .i_clk          (i_clk),
+        .i_old_clk      (old_clk),
+        .i_track_clk    (track_clk),
+        .i_head_clk     (head_clk),
+        .i_queued_clk   (queued_clk),
+        .i_pre_pos      (issue_d2_pos_r),
+        .i_pre_first    (issue_d2_first_r),
+        .i_pre_old_valid(!issue_d2_iter0_r),
+        .i_pre_write_pos(i_write.pos),
+        .i_pre_head_from(head_from_nxt),
+        .i_old_record   (record_rd_data[FIRST+:GROUP_LANES]),
+        .i_app          (i_app[FIRST+:GROUP_LANES]),
+        .i_old_sign     (sign_rd_data[FIRST+:GROUP_LANES]),
+        .o_v2c          (lane_v2c[FIRST+:GROUP_LANES]),
+        .o_parity       (lane_parity[FIRST+:GROUP_LANES]),
+        .i_v2c          (group_v2c),
+        .i_hard         (group_hard),
+        .o_record       (record_wr_data[FIRST+:GROUP_LANES]),
+        .o_app_new      (o_app_new[FIRST+:GROUP_LANES]),
+        .o_flip         (lane_flip[FIRST+:GROUP_LANES])
     );
   end
 
@@ -319,6 +328,10 @@ module sop_ldpc_lanes
 
 `ifndef SYNTHESIS
   logic [FIFO_ADDR_W:0] fifo_fill;
+  logic                 v_first_r;
+  logic                 head_from_track_r;
+  logic [          1:0] write_d1_slot_r;
+  logic                 write_d1_first_r;
   logic [          1:0] issue_d2_slot_r;
   logic [          1:0] v_slot_r;
   logic [          1:0] track_slot_r;
@@ -331,13 +344,17 @@ module sop_ldpc_lanes
 
   // core slots, busy from the first issue to the last write and done with phase 1 after V_last
   always_ff @(posedge i_clk) begin
-    issue_d2_slot_r <= issue_d1_r.slot;
-    v_slot_r        <= issue_d2_slot_r;
+    issue_d2_slot_r   <= issue_d1_r.slot;
+    v_slot_r          <= issue_d2_slot_r;
+    v_first_r         <= issue_d2_first_r;
+    head_from_track_r <= head_from_nxt[0];
+    write_d1_slot_r   <= i_write.slot;
+    write_d1_first_r  <= i_write.first;
     if (v_valid_r && v_first_r) begin
       track_slot_r <= v_slot_r;
     end
     if (head_load) begin
-      head_slot_r <= head_from_r[0] ? track_slot_r : queued_slot_r;
+      head_slot_r <= head_from_track_r ? track_slot_r : queued_slot_r;
     end
     if (queued_load) begin
       queued_slot_r <= track_slot_r;
@@ -349,12 +366,12 @@ module sop_ldpc_lanes
       for (int slot = 0; slot < 4; slot++) begin
         if (i_issue_valid && i_issue.first && i_issue.slot == 2'(slot)) begin
           busy_r[slot] <= 1'b1;
-        end else if (layer_release && write_d1_r.slot == 2'(slot)) begin
+        end else if (layer_release && write_d1_slot_r == 2'(slot)) begin
           busy_r[slot] <= 1'b0;
         end
         if (layer_end && v_slot_r == 2'(slot)) begin
           phase1_done_r[slot] <= 1'b1;
-        end else if (layer_release && write_d1_r.slot == 2'(slot)) begin
+        end else if (layer_release && write_d1_slot_r == 2'(slot)) begin
           phase1_done_r[slot] <= 1'b0;
         end
       end
@@ -381,10 +398,10 @@ module sop_ldpc_lanes
       i_write_valid |-> phase1_done_r[i_write.slot]);
   a_write_in_layer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_d1_valid_r |-> finished_r != '0 && head_slot_r == write_d1_r.slot);
+      write_d1_valid_r |-> finished_r != '0 && head_slot_r == write_d1_slot_r);
   a_head_select_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_load |-> head_from_r[0] == (copy && finished_left == 2'd0));
+      head_load |-> head_from_track_r == (copy && finished_left == 2'd0));
   a_finished_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finished_r != 2'd3);
   a_tracking_not_overwritten :
@@ -395,7 +412,7 @@ module sop_ldpc_lanes
       layer_release |-> record_done_r || record_write);
   a_record_fresh_at_first_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_d1_valid_r && write_d1_r.first |-> !record_done_r);
+      write_d1_valid_r && write_d1_first_r |-> !record_done_r);
 `endif
 
 endmodule

@@ -12,7 +12,7 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tb
   --x-assign unique --x-initial unique +define+SOP_LDPC_LANES=32 \
   rtl/ldpc/sop_ldpc_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_ram_1rw.sv rtl/sop_clock_gate.sv \
   rtl/ldpc/sop_ldpc_lane_ripple.sv rtl/ldpc/sop_ldpc_lane_less.sv rtl/ldpc/sop_ldpc_lane_select.sv \
-  rtl/ldpc/sop_ldpc_lane.sv rtl/ldpc/sop_ldpc_lanes.sv \
+  rtl/ldpc/sop_ldpc_lane.sv rtl/ldpc/sop_ldpc_lanes_group.sv rtl/ldpc/sop_ldpc_lanes.sv \
   dv/ldpc/unit/lanes/tb_lanes_ref_pkg.sv dv/ldpc/unit/lanes/tb_lanes.sv >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"
