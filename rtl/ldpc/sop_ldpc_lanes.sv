@@ -158,17 +158,15 @@ module sop_ldpc_lanes
     if (!i_rst_n || i_start) begin
       track_full_r  <= 1'b0;
       finished_r    <= '0;
-
       record_done_r <= 1'b0;
     end else begin
       track_full_r  <= track_full_nxt;
       finished_r    <= finished_nxt;
-
       record_done_r <= (record_done_r || record_write) && !layer_release;
     end
   end
 
-  // V2C FIFO
+  // V2C FIFO, each entry with the hard decisions at V for the flip check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       fifo_wr_ptr_r <= '0;

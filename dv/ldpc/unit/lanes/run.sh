@@ -6,9 +6,10 @@ build=$(realpath -m "${1:-$root/build/ldpc/unit/lanes}")
 mkdir -p "$build"
 cd "$root" || exit 1
 
-# a reduced build of 32 lanes, started from random flop and memory contents. The package
-# holds the constants of every unit, so its unused parameters are not reported.
-verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tb_lanes -Mdir "$build/obj" -o tb_lanes \
+# A reduced build of 32 lanes, started from random flop and memory contents. The package
+# holds the constants of every unit, so its unused parameters are not reported, and the
+# C++ is compiled without optimization because the build takes most of the run time.
+verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" --top-module tb_lanes -Mdir "$build/obj" -o tb_lanes \
   --x-assign unique --x-initial unique +define+SOP_LDPC_LANES=32 \
   rtl/ldpc/sop_ldpc_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_ram_1rw.sv rtl/sop_clock_gate.sv \
   rtl/ldpc/sop_ldpc_lane_ripple.sv rtl/ldpc/sop_ldpc_lane_less.sv rtl/ldpc/sop_ldpc_lane_select.sv \

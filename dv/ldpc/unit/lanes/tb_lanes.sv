@@ -4,7 +4,7 @@ module tb_lanes;
 
   localparam int CODE_BLOCKS = 120;
   localparam int SHOWN = 12;
-  localparam int IDLE_LIMIT = 2000;
+  localparam int CYCLE_LIMIT = 40000;
   localparam int LAYERS_IN_FLIGHT = 3;
 
   typedef enum int {
@@ -145,7 +145,8 @@ module tb_lanes;
   int         cover_parity_pass;
   int         cover_flip;
   int         cover_no_flip;
-  int         cover_restart;
+  int         cover_held_restart;
+  int         cover_partial_restart;
   int         cover_record_deferred;
   int         cover_third_result;
 
@@ -376,15 +377,16 @@ module tb_lanes;
   endfunction
 
   // graph, iterations and pace of one code block
-  function automatic void plan_block(int block, output bit abandon);
-    int layers;
-    int degrees[LAYERS_MAX];
-    int bases[LAYERS_MAX];
-    int iterations;
-    int total;
-    int shape;
-    int tail;
-    int layer;
+  function automatic void plan_block(int block);
+    bit       abandon;
+    int       layers;
+    int       degrees    [LAYERS_MAX];
+    int       bases      [LAYERS_MAX];
+    int       iterations;
+    int       total;
+    int       shape;
+    int       tail;
+    int       layer;
     layer_run run;
     string    note;
 
@@ -467,10 +469,9 @@ module tb_lanes;
 
   // runs one code block to its last write, then lets the abandoned edges leave the pipe
   task automatic run_block(int block);
-    bit abandon;
     int idle;
     int errors_before;
-    bit had_tail;
+
 
     errors_before = errors;
     plan.delete();
@@ -481,12 +482,15 @@ module tb_lanes;
     prev_last_issue = -10;
     cut_cycle = 1 << 30;
     model.clear();
-    plan_block(block, abandon);
-    had_tail = abandon;
+    plan_block(block);
+
 
     tick();
     z = Z_W'(z_value);
     start = 1'b1;
+    if (dut.track_full_r || dut.finished_r != '0) begin
+      cover_held_restart++;
+    end
     tick();
     start = 1'b0;
 
@@ -505,12 +509,15 @@ module tb_lanes;
       end
       if (plan.size() > 0 && cycle >= cut_cycle) begin
         // a partly issued layer is dropped with the rest of the plan
+        if (plan[0].issued > 0) begin
+          cover_partial_restart++;
+        end
         plan.delete();
       end
       drive_issue();
       tick();
       idle++;
-      if (idle > IDLE_LIMIT * 20) begin
+      if (idle > CYCLE_LIMIT) begin
         report("code block did not finish");
         break;
       end
@@ -524,9 +531,7 @@ module tb_lanes;
       write_valid = 1'b0;
       tick();
     end
-    if (had_tail) begin
-      cover_restart++;
-    end
+
 
     if (errors == errors_before) begin
       passed++;
@@ -539,10 +544,10 @@ module tb_lanes;
   task automatic check_cover(string name, int count);
     if (count > 0) begin
       passed++;
-      $display("cover %-34s %0d", name, count);
+      $display("cover %-46s %0d", name, count);
     end else begin
       failed++;
-      $display("cover %-34s never reached", name);
+      $display("cover %-46s never reached", name);
     end
   endtask
 
@@ -584,7 +589,8 @@ module tb_lanes;
     check_cover("parity check failed", cover_parity_fail);
     check_cover("edge with a flip", cover_flip);
     check_cover("edge without a flip", cover_no_flip);
-    check_cover("restart after an abandoned layer", cover_restart);
+    check_cover("restart with a finished abandoned layer", cover_held_restart);
+    check_cover("restart after a partly issued layer", cover_partial_restart);
     check_cover("record write deferred by a read", cover_record_deferred);
     check_cover("three finished layers held", cover_third_result);
 
