@@ -20,6 +20,7 @@ rtl/ldpc/sop_ldpc_lane_less.sv
 rtl/ldpc/sop_ldpc_lane_ripple.sv
 rtl/ldpc/sop_ldpc_lane_select.sv
 rtl/ldpc/sop_ldpc_lanes.sv
+rtl/ldpc/sop_ldpc_lanes_group.sv
 rtl/ldpc/sop_ldpc_output.sv
 rtl/ldpc/sop_ldpc_output_crc.sv
 rtl/ldpc/sop_ldpc_ratercv.sv
