@@ -297,15 +297,22 @@ Offset  Name           Access  Reset        Fields
 0x30    HARQ_WORDS     RO      HARQ_WORDS   HARQ buffer capacity in words
 ======= ============== ======= ============ ==================================
 
-Counters are 32-bit and wrap. A result counts when its header is sent, which
-is also when its interrupt status bit is set. ``o_irq`` is high while any
-IRQ_STATUS bit and its enable are both set.
+Counters are 32-bit and wrap. A result counts in the cycle in which its header
+is taken, which is also when its interrupt status bit is set. ``o_irq`` is
+high while any IRQ_STATUS bit and its enable are both set. DESC_COUNT counts
+the descriptors in the queue. A 17th descriptor can be taken while one waits
+in setup, so the job port takes up to 17 descriptors before it stalls.
+RESULT_PENDING is 1 while a result whose last beat has not been taken is in
+the block. Writing 1 to ERR_CAPTURE.VALID clears VALID and keeps TAG and
+STATUS.
 
 Bus rules
 ~~~~~~~~~
 
-- AWREADY and WREADY are independent. A write takes effect when both its
-  address and its data have been taken, and its response follows.
+- AWREADY and WREADY are independent. A write takes effect in the first
+  cycle after both its address and its data have been taken in which no
+  earlier write response is waiting, and its response follows.
+- Address bits [1:0] are ignored.
 - RVALID is asserted in the cycle after the read address is taken.
 - Byte lanes whose WSTRB bit is 0 are not written.
 - An access to an unmapped offset returns SLVERR. A read of it returns 0 and a
@@ -314,6 +321,9 @@ Bus rules
 
 Simultaneous requests
 ~~~~~~~~~~~~~~~~~~~~~
+
+In the table below a write meets a hardware event when it takes effect in the
+cycle of that event.
 
 =============================================== ===============================
 Requests in one cycle                           Outcome

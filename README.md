@@ -1,13 +1,28 @@
 # Soursop-SCL
 
-Soursop-SCL is a 5G NR downlink-control polar decoder. It runs CRC-aided
+Soursop-SCL is a repository of 5G NR channel-decoding IP blocks for a handset
+modem, written in SystemVerilog for ASAP7 at 320 MHz. It holds two blocks,
+each with its own top, file list, specification, testbench and register
+header, and each usable without the other:
+
+- the polar decoder for downlink control information (`sop_top`, release 1.0),
+- the layered LDPC decoder with its HARQ soft-combining buffer
+  (`sop_ldpc_top`, in development, not released).
+
+They share the house style, the AXI4 port conventions, the LLR port format and
+the generic primitives (`sop_fifo`, `sop_ram_1r1w`, `sop_ram_1rw`,
+`sop_clock_gate`), and nothing else.
+
+## Polar decoder
+
+The polar decoder is a 5G NR downlink-control polar decoder. It runs CRC-aided
 successive-cancellation list decoding with eight paths on mother codes of 32
 to 512 bits, recovers the rate from up to 2,048 received soft bits, checks the
 RNTI-masked CRC and prunes paths on the distributed CRC bits. It is built for
 least area on ASAP7 at 320 MHz, and a handset modem places four instances, one
 per aggregated downlink carrier.
 
-This is release 1.0. Every feature below is built, every target of the
+It is at release 1.0. Every feature below is built, every target of the
 measured results is met, and the known issues at the end are final for this
 release.
 
@@ -26,7 +41,7 @@ release.
              └──── sop_crc (syndromes, pruning, winner) ─┘
 ```
 
-## Features
+### Features
 
 - AXI4-Lite register port, 64-bit job, LLR and result streams, one interrupt.
 - Mother code length and rate-matching mode (repetition, puncturing,
@@ -47,50 +62,7 @@ The ports, registers, formats and rules are in `doc/interface.rst`, the
 microarchitecture in `doc/design.rst` and the design-review table in
 `doc/design_review.rst`. Software sees the registers through `sw/sop_regs.h`.
 
-## Layout
-
-| folder | contents |
-|---|---|
-| `rtl/` | SystemVerilog RTL, `sop_top.f` file list |
-| `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
-| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu, the f/g element, sop_select, and sop_select with sop_crc |
-| `dv/gls/` | macro, flop and clock-gate models for netlist simulation, and the reset testbench of the netlist |
-| `dv/formal/` | SymbiYosys proofs |
-| `dv/coverage/` | coverage exclusions, each with its reason |
-| `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the eqy proof of its equivalent row |
-| `dv/model/` | Python reference model, encoders and vector generator |
-| `dv/tests/cases/` | vector sets written by `dv/model/gen_cases.py` |
-| `syn/` | OpenROAD flow configuration, SDC and report script |
-| `scripts/` | table generator and the scripts behind the make targets |
-| `sw/` | C register header |
-
-## Running
-
-```
-make lint elab test
-```
-
-This is the test command. `.ci/run` installs the Python packages of
-`dv/model/requirements.txt`, runs it and then runs `make formal coverage
-mutants`. The tools are Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys, Verible and Python 3.11 with NumPy and py3gpp 0.6.0. `make synth` needs
-OpenROAD-flow-scripts in `$FLOW_HOME`.
-
-| target | what it runs |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build, `verible-verilog-format --verify` on the RTL and testbench sources except the generated `rtl/sop_tables_pkg.sv` |
-| `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned |
-| `make test` | model self-checks, six unit testbenches and the top-level tests of `dv/tests.list` |
-| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) |
-| `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
-| `make synth` | ASAP7 synthesis and slow-corner timing of the full design |
-| `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI |
-| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) |
-| `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) |
-| `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp |
-
-## Physical design
+### Physical design
 
 The full design is above 40,000 standard cells, so layout is done unit by
 unit. `make pnr` runs the stock OpenROAD flow on ASAP7 for each of sop_scu,
@@ -119,7 +91,7 @@ call. The targets are no negative slack, no unrouted net and no DRC
 violation, and every unit meets them. Standard cells exclude tap and fill
 cells and include the buffers that layout adds.
 
-## Reference packages
+### Reference packages
 
 The constant tables (reliability sequence, sub-block interleaver, CRC
 interleaver, CRC24C columns) are generated from py3gpp 0.6.0 by
@@ -131,7 +103,7 @@ shortening, so those cases were encoded offline with sionna-no-rt 2.2.0
 resulting vectors are committed in `dv/tests/cases/`. CI does not need
 sionna or torch.
 
-## Measured results
+### Measured results
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -152,7 +124,7 @@ sionna or torch.
 The per-candidate cycle bound of `doc/interface.rst` is checked on every
 decoded candidate by the testbench.
 
-## Known issues
+### Known issues
 
 - The accuracy figures come from 1,500 frames per SNR point and a
   straight-line fit, so their spread is a few hundredths of a dB. They hold
@@ -170,3 +142,130 @@ decoded candidate by the testbench.
   The result-order proof shows that a host whose decode and load stages answer
   at once sends its next result within eight cycles. Progress under any
   longer answer delay is covered by the cycle watchdog of the testbench only.
+## LDPC decoder
+
+The LDPC decoder decodes 5G NR LDPC code blocks of base graphs 1 and 2 for
+every lifting size from 2 to 384 by layered normalized min-sum, one edge of
+384 lanes a cycle with up to three layers in flight, and keeps the soft bits
+of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
+that a retransmission is combined with what was received before. It is not
+released: the area target is missed and layout, netlist simulation, formal
+proofs, coverage and mutants are not all in place (known issues below).
+
+```
+ job AXIS ─► sop_ldpc_host: queue (16), check, setup, sequencer ─► result formatter ─► result AXIS
+ AXI-Lite ◄► sop_ldpc_host registers, o_irq      │                        ▲ header, payload
+                                                 ▼                        │
+ LLR AXIS ─► sop_ldpc_ratercv ─► sop_ldpc_harq (HARQ buffer, combine, load)│
+             (transposition,      │ 32 values a cycle                     │
+              row runs)           ▼                                       │
+             sop_ldpc_graph ─► sop_ldpc_core (APP memory, rotation,       │
+             (edges, shift        │ ▲  scoreboard, stop rule, readout)    │
+              mod Z)              ▼ │                                     │
+                       sop_ldpc_shift ─► sop_ldpc_lanes (384 lanes)       │
+                                                                          │
+                       sop_ldpc_output (packing, CRC, two buffers) ───────┘
+```
+
+### Features
+
+- AXI4-Lite register port, 64-bit job, LLR and result streams, one interrupt,
+  the polar decoder's port set.
+- Base graphs 1 and 2, every lifting size Z up to the lane count (384), CB
+  sizes up to 8,448 bits with fillers, CRC16, CRC24A, CRC24B or none, QPSK to
+  256QAM bit deinterleaving, every redundancy version and limited-buffer rate
+  matching (NCB below N).
+- HARQ buffer of 8,192 words in two banks of single-port macros, new data or
+  combining with saturation to [−31, 31] in a stated order, first-touch bits
+  and zero fill for new data, and region-overlap ordering between a combine
+  and an earlier load.
+- Layered normalized min-sum (scale 3/4, 8-bit APP values, 6-bit message
+  magnitudes), decoded layer count and iteration limit per CB, early stop on
+  the parity checks and stable hard decisions.
+- One result per descriptor in descriptor order, with the payload of pass and
+  fail results, and bad-descriptor and length-error results.
+
+The ports, registers, formats and rules are in `doc/ldpc/interface.rst`, the
+microarchitecture in `doc/ldpc/design.rst` and the design-review table in
+`doc/ldpc/design_review.rst`. Software sees the registers through
+`sw/sop_ldpc_regs.h`.
+
+### Reference packages
+
+The base graphs with their shift values per set, the lifting sizes and the CRC
+polynomials are generated from py3gpp 0.6.0 by `scripts/gen_ldpc_tables.py`.
+The vector generator encodes with py3gpp (`nrCRCEncode`, `nrLDPCEncode`,
+`nrRateMatchLDPC`). py3gpp 0.6.0 has three gaps, which the generator works
+around and says so:
+
+- `nrLDPCEncode` picks the set index of base graph 2 by a search that misses
+  the set containing Z for K up to 640 (and fails outright with its default
+  algorithm), so those code blocks are encoded with the same module's own
+  base-graph loader and encoder on the set that contains Z.
+- `nrRateMatchLDPC` always uses NCB = N, so code blocks with NCB below N are
+  rate matched by the project's model, which is checked against py3gpp at
+  NCB = N.
+- `nrSymbolDemodulate` has no 64QAM or 256QAM, so the testbench demapper is an
+  exact max-log demapper of py3gpp's `nrSymbolModulate` constellations,
+  checked against py3gpp where py3gpp has one.
+
+### Measured results
+
+«LDPC_RESULTS»
+
+### Known issues
+
+«LDPC_KNOWN»
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | polar decoder RTL, `sop_top.f` file list, and the shared primitives |
+| `dv/tb/` | top-level testbench (bus-functional models, scoreboard, watchdog) |
+| `dv/unit/` | unit testbenches of sop_ratercv, sop_pattern, sop_scu, the f/g element, sop_select, and sop_select with sop_crc |
+| `dv/gls/` | macro, flop and clock-gate models for netlist simulation, and the reset testbench of the netlist |
+| `dv/formal/` | SymbiYosys proofs |
+| `dv/coverage/` | coverage exclusions, each with its reason |
+| `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) and the eqy proof of its equivalent row |
+| `dv/model/` | Python reference model, encoders and vector generator |
+| `dv/tests/cases/` | vector sets written by `dv/model/gen_cases.py` |
+| `syn/` | OpenROAD flow configuration, SDC and report script |
+| `scripts/` | table generator and the scripts behind the make targets |
+| `sw/` | C register headers |
+| `rtl/ldpc/` | LDPC decoder RTL, `sop_ldpc_top.f` file list, generated `sop_ldpc_tables_pkg.sv` |
+| `dv/ldpc/tb/` | LDPC top-level testbench (bus-functional models, scoreboard, watchdog, cycle bound) |
+| `dv/ldpc/unit/` | LDPC unit testbenches of the shift network, lanes, core, graph, output, rate recovery with the HARQ unit, and host |
+| `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator and accuracy run |
+| `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time |
+| `doc/ldpc/` | LDPC specification, design manual and design-review table |
+
+## Running
+
+```
+make lint elab test
+```
+
+This is the test command. Every target runs both blocks, and `BLOCK=polar` or
+`BLOCK=ldpc` runs one of them (`make test BLOCK=ldpc`). `.ci/run` installs the
+Python packages of `dv/model/requirements.txt` and
+`dv/ldpc/model/requirements.txt`, runs the test command and then
+`make formal coverage mutants BLOCK=polar`«CI_LDPC». The tools are Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys, Verible and Python 3.11 with NumPy
+and py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
+`JOBS` sets how many LDPC test entries run at once (4 by default, `.ci/run`
+uses every core).
+
+| target | polar decoder | LDPC decoder |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build, `verible-verilog-format --verify` on the RTL and testbench sources except the generated `rtl/sop_tables_pkg.sv` | the same at LANES = 384 and 64, except the generated `rtl/ldpc/sop_ldpc_tables_pkg.sv` |
+| `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned | the same on `sop_ldpc_top` |
+| `make test` | model self-checks, six unit testbenches and the top-level tests of `dv/tests.list` | model self-checks, seven unit testbenches and the top-level tests of `dv/ldpc/tests.list`, in parallel |
+| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) | «FORMAL_ROW» |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | «COVERAGE_ROW» |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | «MUTANTS_ROW» |
+| `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget |
+| `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails |
+| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | not built, fails |
+| `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) | the same at A1, A2 and A3 (offline, about 25 minutes on 3 cores of a loaded machine) |
+| `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp | regenerates `rtl/ldpc/sop_ldpc_tables_pkg.sv` from py3gpp, with the edge order searched on the cycle model (about 70 s) |
