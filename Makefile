@@ -86,7 +86,10 @@ pnr-polar:
 	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
 # LDPC decoder targets that are not built yet fail, so that a default run never passes without them
-formal-ldpc coverage-ldpc mutants-ldpc gls-ldpc pnr-ldpc:
+coverage-ldpc:
+	bash scripts/run_ldpc_coverage.sh $(BUILD)/ldpc
+
+formal-ldpc mutants-ldpc gls-ldpc pnr-ldpc:
 	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
 	@exit 1
 
