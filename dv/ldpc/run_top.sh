@@ -43,28 +43,6 @@ PY
   fi
 ) 9>"$build/graph.lock"
 
-# one build per lanes value, rebuilt when a source is newer; the lock serializes parallel runs
-sources=$(sed "s|^|$root/|" "$root/rtl/ldpc/sop_ldpc_top.f" "$root/dv/ldpc/tb/tb.f")
-(
-  flock 9
-  if [ ! -x "$model" ] || [ -n "$(find $sources -newer "$model" 2>/dev/null)" ]; then
-    mkdir -p "$obj"
-    start=$SECONDS
-    if ! (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal \
-      --x-assign unique --x-initial unique --timescale 1ns/100fs \
-      +define+SOP_LDPC_LANES="$lanes" ${SOP_TB_DEFINES:-} --top-module sop_ldpc_tb_top -j 2 \
-      --Mdir "$obj" \
-      -f rtl/ldpc/sop_ldpc_top.f -f dv/ldpc/tb/tb.f) >"$obj/build.log" 2>&1; then
-      rm -f "$model"
-      grep -E '%Error' "$obj/build.log" | head -20
-      tail -20 "$obj/build.log"
-      echo "$test: build failed"
-      exit 1
-    fi
-    echo "built lanes $lanes in $((SECONDS - start)) s" | tee -a "$obj/build.log"
-  fi
-) 9>"$build/lanes$lanes.lock"
-
 # a case name is turned into vectors by the reference model
 args=(+TEST="$test" +SEED="$seed" +GRAPH="$graph" +verilator+rand+reset+2 +verilator+seed+"$seed")
 if [ "$vectors" != "-" ]; then
@@ -89,4 +67,27 @@ if [ "$vectors" != "-" ]; then
   fi
   args+=(+VECTORS="$(realpath "$vectors")")
 fi
+
+# one build per lanes value, rebuilt when a source is newer; the lock serializes parallel runs
+sources=$(sed "s|^|$root/|" "$root/rtl/ldpc/sop_ldpc_top.f" "$root/dv/ldpc/tb/tb.f")
+(
+  flock 9
+  if [ ! -x "$model" ] || [ -n "$(find $sources -newer "$model" 2>/dev/null)" ]; then
+    mkdir -p "$obj"
+    start=$SECONDS
+    if ! (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal \
+      --x-assign unique --x-initial unique --timescale 1ns/100fs \
+      +define+SOP_LDPC_LANES="$lanes" --top-module sop_ldpc_tb_top -j 2 \
+      --Mdir "$obj" \
+      -f rtl/ldpc/sop_ldpc_top.f -f dv/ldpc/tb/tb.f) >"$obj/build.log" 2>&1; then
+      rm -f "$model"
+      grep -E '%Error' "$obj/build.log" | head -20
+      tail -20 "$obj/build.log"
+      echo "$test: build failed"
+      exit 1
+    fi
+    echo "built lanes $lanes in $((SECONDS - start)) s" | tee -a "$obj/build.log"
+  fi
+) 9>"$build/lanes$lanes.lock"
+
 exec "$model" "${args[@]}"

@@ -774,15 +774,10 @@ module sop_ldpc_tb_top;
     repeat (4) @(posedge clk);
   endtask
 
-  // Builds without the behavioural HARQ banks read unknown words, so every
-  // HARQ check fails there.
+  // HARQ word through the behavioural models of the two banks
   function automatic logic [HARQ_W-1:0] harq_word(int address);
-`ifdef SOP_LDPC_TB_NO_HARQ
-    return (address < 0) ? '0 : 'x;
-`else
     if (address % 2 == 0) return HARQ_W'(u_dut.u_harq.u_bank0.mem[address/2]);
     return HARQ_W'(u_dut.u_harq.u_bank1.mem[address/2]);
-`endif
   endfunction
 
   task automatic check_sync(int sync);
