@@ -75,7 +75,7 @@ sources=$(sed "s|^|$root/|" "$root/rtl/ldpc/sop_ldpc_top.f" "$root/dv/ldpc/tb/tb
   if [ ! -x "$model" ] || [ -n "$(find $sources -newer "$model" 2>/dev/null)" ]; then
     mkdir -p "$obj"
     start=$SECONDS
-    if ! (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal \
+    if ! (cd "$root" && verilator --binary --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ns/100fs \
       +define+SOP_LDPC_LANES="$lanes" --top-module sop_ldpc_tb_top -j 2 \
       --Mdir "$obj" \

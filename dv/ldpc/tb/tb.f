@@ -1,3 +1,4 @@
+dv/ldpc/tb/sop_ldpc_tb.vlt
 rtl/sop_pkg.sv
 dv/tb/sop_tb_pkg.sv
 dv/tb/sop_tb_axil_master.sv
