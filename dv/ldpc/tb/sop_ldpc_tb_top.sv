@@ -834,9 +834,8 @@ module sop_ldpc_tb_top;
 
     reg_read(REG_ERR_CAPTURE, capture);
     check(
-        capture[ERR_CAPTURE_VALID] == capture_valid &&
-              (!capture_valid || (capture[15:0] == 16'(capture_tag) &&
-                                  capture[18:16] == 3'(capture_status))),
+        capture[ERR_CAPTURE_VALID] == capture_valid && capture[15:0] == 16'(capture_tag) &&
+              capture[18:16] == 3'(capture_status),
         $sformatf(
         "ERR_CAPTURE %08h, expected VALID %0b tag %04h status %0d",
         capture,
@@ -1158,6 +1157,12 @@ module sop_ldpc_tb_top;
     end
   endtask
 
+  // A write takes effect in the cycle after its address and data are taken,
+  // since the master never leaves a write response waiting.
+  function automatic longint effect_cycle();
+    return u_axil.write_accept_cycle + 1;
+  endfunction
+
   // A header is held at the result port, then the port is released `offset`
   // cycles around a register write, so that the header and the write meet in
   // one cycle for one of the offsets. Returns the cycles of both.
@@ -1187,7 +1192,7 @@ module sop_ldpc_tb_top;
     join
     while (expected_queue.size() != 0) @(posedge clk);
     header_cycle = ticket_header_cycle[ticket];
-    write_cycle  = u_axil.write_accept_cycle;
+    write_cycle  = effect_cycle();
     check(response == RESP_OKAY, "write in a race: bad response");
   endtask
 
@@ -1231,6 +1236,18 @@ module sop_ldpc_tb_top;
     end
     check_reset_values("after writes to read-only and unmapped offsets");
 
+    // address bits [1:0] are ignored
+    for (int low = 1; low < 4; low++) begin
+      reg_expect(REG_ID | ADDR_W'(low), ID_VALUE, $sformatf("ID at offset %02h", low));
+      reg_write(REG_IRQ_ENABLE | ADDR_W'(low), 32'(low));
+      reg_expect(REG_IRQ_ENABLE, low, $sformatf(
+                 "IRQ_ENABLE after a write at offset %02h", REG_IRQ_ENABLE | ADDR_W'(low)));
+      axil_read(8'h34 | ADDR_W'(low), data, response);
+      check(response == RESP_SLVERR, $sformatf(
+            "read of unmapped %02h: response %b", 8'h34 | ADDR_W'(low), response));
+    end
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
     // byte strobes and channel order
     reg_write(REG_IRQ_ENABLE, 32'h3);
     reg_expect(REG_IRQ_ENABLE, 3, "IRQ_ENABLE", 32'h3);
@@ -1258,18 +1275,16 @@ module sop_ldpc_tb_top;
           axil_read(REG_IRQ_ENABLE, data, read_response);
         end
       join
-      met |= (u_axil.write_accept_cycle == u_axil.read_accept_cycle);
+      met |= (effect_cycle() == u_axil.read_accept_cycle);
       check(write_response == RESP_OKAY && read_response == RESP_OKAY,
             "IRQ_ENABLE read with a write: bad response");
-      check(
-          data[1:0] == ((u_axil.read_accept_cycle <= u_axil.write_accept_cycle) ?
-                              old_value : ~old_value),
-          $sformatf(
-          "IRQ_ENABLE read with a write (read at %0d, write at %0d): %08h",
-          u_axil.read_accept_cycle,
-          u_axil.write_accept_cycle,
-          data
-          ));
+      check(data[1:0] == ((u_axil.read_accept_cycle <= effect_cycle()) ? old_value : ~old_value),
+            $sformatf(
+            "IRQ_ENABLE read with a write (read at %0d, write effective at %0d): %08h",
+            u_axil.read_accept_cycle,
+            effect_cycle(),
+            data
+            ));
     end
     check(met, "a read and a write were never accepted in one cycle");
     reg_write(REG_IRQ_ENABLE, 32'h0);
@@ -1362,7 +1377,8 @@ module sop_ldpc_tb_top;
     reg_expect(REG_ERR_CAPTURE, 32'h8002_E001, "ERR_CAPTURE after later errors", ERR_CAPTURE_MASK);
     reg_write(REG_ERR_CAPTURE, 32'h8000_0000);
     capture_valid = 1'b0;
-    reg_expect(REG_ERR_CAPTURE, 32'h0, "ERR_CAPTURE after clearing VALID", 32'h8000_0000);
+    reg_expect(REG_ERR_CAPTURE, 32'h0002_E001, "ERR_CAPTURE after clearing VALID",
+               ERR_CAPTURE_MASK);
     error_cb = cb_desc.size() - 1;
     void'(submit(error_cb));
     wait_idle();
@@ -1478,6 +1494,8 @@ module sop_ldpc_tb_top;
           region: 0,
           mode: 0
       };
+      reg_write(REG_ERR_CAPTURE, 32'h8000_0000);
+      capture_valid = 1'b0;
       void'(submit(add_error_cb(desc, -1, ST_BAD)));
       wait_idle();
       check(capture_valid, "ERR_CAPTURE.VALID not set before the race");
@@ -1486,19 +1504,14 @@ module sop_ldpc_tb_top;
                  header_cycle, write_cycle);
       met |= (header_cycle == write_cycle);
       capture_valid = (header_cycle >= write_cycle);
-      capture_tag = desc.tag;
-      capture_status = ST_BAD;
       if (capture_valid) begin
-        reg_expect(REG_ERR_CAPTURE, 32'h8002_0000 | desc.tag, $sformatf(
-                   "ERR_CAPTURE after a clear at %0d and an error at %0d", write_cycle, header_cycle
-                   ), ERR_CAPTURE_MASK);
-      end else begin
-        reg_expect(REG_ERR_CAPTURE, 0, $sformatf(
-                   "ERR_CAPTURE after an error at %0d and a clear at %0d", header_cycle, write_cycle
-                   ), 32'h8000_0000);
+        capture_tag = desc.tag;
+        capture_status = ST_BAD;
       end
-      reg_write(REG_ERR_CAPTURE, 32'h8000_0000);
-      capture_valid = 1'b0;
+      reg_expect(REG_ERR_CAPTURE, {capture_valid, 12'b0, 3'(capture_status), 16'(capture_tag)},
+                 $sformatf(
+                 "ERR_CAPTURE after a clear at %0d and an error at %0d", write_cycle, header_cycle),
+                 ERR_CAPTURE_MASK);
     end
     check(met, "an ERR_CAPTURE clear and an error never met in one cycle");
     check_registers();
