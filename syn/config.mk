@@ -12,6 +12,10 @@ export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES = -DSOP_ASAP7_MACROS
+# a reduced LDPC build for a quick look, make synth BLOCK=ldpc SOP_LDPC_LANES=64
+ifneq ($(SOP_LDPC_LANES),)
+  export VERILOG_DEFINES += -DSOP_LDPC_LANES=$(SOP_LDPC_LANES)
+endif
 export SDC_FILE = $(SOP_ROOT)/syn/constraint.sdc
 
 export SYNTH_ARGS = -noabc
