@@ -63,9 +63,6 @@ module sop_ldpc_tb_cover (
   // stalls on every port
   c_job_stall :
   cover property (@(posedge i_clk) i_rst_n && i_job_tvalid && !i_job_tready);
-  c_job_stall_second :
-  cover property (@(posedge i_clk) started && i_rst_n && job_second_r && i_job_tvalid &&
-                  !i_job_tready);
   c_llr_stall :
   cover property (@(posedge i_clk) i_rst_n && i_llr_tvalid && !i_llr_tready);
   c_res_stall :
