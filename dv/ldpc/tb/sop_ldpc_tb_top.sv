@@ -554,7 +554,7 @@ module sop_ldpc_tb_top;
     end
     check(why == "", $sformatf("code block %0d (tag %04h): %s", cb, desc.tag % 65536, why));
 
-    // cycle bound, only where the result port was ready since the load began
+    // cycle bound, unless a result beat stalled since the load began
     if (status <= ST_FAIL && why == "") begin
       if (stalled_cycle >= header_cycle - longint'(cycles)) begin
         bounds_skipped++;
@@ -1165,7 +1165,8 @@ module sop_ldpc_tb_top;
 
   // A header is held at the result port, then the port is released `offset`
   // cycles around a register write, so that the header and the write meet in
-  // one cycle for one of the offsets. Returns the cycles of both.
+  // one cycle for one of the offsets. Returns the header cycle and the cycle
+  // in which the write takes effect.
   task automatic race_write(input int cb, input logic [ADDR_W-1:0] address,
                             input logic [REG_W-1:0] data, input int offset,
                             output longint header_cycle, output longint write_cycle);
