@@ -235,6 +235,7 @@ module sop_ldpc_tb_top;
   int verbose_count;
   int bounds_checked;
   int bounds_skipped;
+  int bounds_exceeded;
   longint stalled_cycle;
 
   // register model, from the results seen since the last reset or clear
@@ -558,6 +559,7 @@ module sop_ldpc_tb_top;
     if (status <= ST_FAIL && why == "") begin
       if (stalled_cycle >= header_cycle - longint'(cycles)) begin
         bounds_skipped++;
+        if (cycles > bound_of(cb)) bounds_exceeded++;
       end else begin
         int bound = bound_of(cb);
         bounds_checked++;
@@ -888,8 +890,9 @@ module sop_ldpc_tb_top;
   task automatic finish_test();
     int missing = expected_queue.size();
     check(missing == 0, $sformatf("%0d code blocks without a result", missing));
-    $display("cycle bound checked on %0d code blocks, %0d not checked (result port stalled)",
-             bounds_checked, bounds_skipped);
+    $display(
+        "cycle bound checked on %0d code blocks, %0d not checked (result port stalled, %0d of them over it)",
+        bounds_checked, bounds_skipped, bounds_exceeded);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "%s failed", test_name);
     $finish;
@@ -1525,6 +1528,7 @@ module sop_ldpc_tb_top;
     verbose_count = 0;
     bounds_checked = 0;
     bounds_skipped = 0;
+    bounds_exceeded = 0;
     stalled_cycle = -1;
     watchdog_count = 0;
     stall_count = 0;
