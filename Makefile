@@ -46,6 +46,8 @@ lint-ldpc:
 	verilator --lint-only -Wall --top-module sop_ldpc_top +define+SOP_LDPC_LANES=64 -f $(LDPC_LIST)
 	slang --top sop_ldpc_top -f $(LDPC_LIST)
 	slang --top sop_ldpc_top -DSYNTHESIS -DSOP_ASAP7_MACROS syn/asap7_macros.sv -f $(LDPC_LIST)
+	verilator --lint-only -Wall --timing --top-module sop_ldpc_tb_top -f $(LDPC_LIST) -f dv/ldpc/tb/tb.f
+	verilator --lint-only -Wall --timing --top-module sop_ldpc_tb_top +define+SOP_LDPC_LANES=64 -f $(LDPC_LIST) -f dv/ldpc/tb/tb.f
 	@status=0; \
 	for file in $(LDPC_FORMAT_FILES); do \
 	  verible-verilog-format --verify $$file || status=1; \
@@ -89,7 +91,10 @@ pnr-polar:
 coverage-ldpc:
 	bash scripts/run_ldpc_coverage.sh $(BUILD)/ldpc
 
-formal-ldpc mutants-ldpc gls-ldpc pnr-ldpc:
+formal-ldpc:
+	bash scripts/run_ldpc_formal.sh $(BUILD)/ldpc
+
+mutants-ldpc gls-ldpc pnr-ldpc:
 	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
 	@exit 1
 

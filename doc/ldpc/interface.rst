@@ -179,7 +179,8 @@ A CB's region holds its circular buffer column by column: circular-buffer
 position p is lane (p mod Z) mod 32 of region word
 (p div Z)·W + (p mod Z) div 32, at HARQ word address REGION plus that word.
 A region has ceil(NCB/Z)·W words. Lanes at or above Z mod 32 of a column's
-last word are unused when Z is not a multiple of 32.
+last word are unused when Z is not a multiple of 32. A new-data CB writes them
+with zeros and a combine leaves them as they are.
 
 Bit selection
 ~~~~~~~~~~~~~
