@@ -137,10 +137,17 @@ last edge of layer l issues at T, the first write of layer l is at T+6 and a
 read that waits for it issues at T+7, so the read-to-visible-write loop is
 seven cycles.
 
-Up to three layers are in flight. Each has a slot of min state in every lane,
-assigned round robin in issue order, and the core does not issue the first
-edge of a fourth layer before the oldest layer's last write. The V2C FIFO has
-64 entries and holds three layers of degree 19.
+Up to three layers are in flight, and the core does not issue the first edge
+of a fourth layer before the oldest layer's last write. Every lane holds three
+sets of min state for them: the set that tracks the layer being read, the set
+of the layer being written back, and one finished layer queued between them.
+The minima are kept already scaled to floor(3m/4), which keeps their order, so
+one scaler per lane serves both C2V_old and C2V_new. A layer's record is
+written at its first write-back cycle that no record read blocks, which the
+row degree of at least three guarantees within the layer. The V2C FIFO has 64
+entries and holds three layers of degree 19. The lanes are built in groups of
+32 with one register copy of the lane controls per group, to bound the fan-out
+at 384 lanes.
 
 Edge order
 ~~~~~~~~~~
@@ -192,6 +199,53 @@ with delta = (0 − r_c) mod Z, so lane i holds CB bit c·Z + i, and hands the
 sign bits to the output unit one column per transfer. The output unit keeps
 the first KP bits, checks the CRC with a 64-bit parallel step per packed
 word, and writes the first KP − L bits into one of its two buffers.
+
+Area
+----
+
+The plan budgeted 160,000 standard cells outside macros at LANES = 384, with
+the lanes and the shift network carrying most of it. Each unit was
+synthesized alone with the project's flow settings (``SYNTH_ARGS = -noabc``)
+as soon as it worked, and the table gives those figures. They are well above
+the budget, so the block misses its area target of 165,000 cells (README,
+known issues).
+
+==================== ======== ================ =====================================
+Unit                 Budget   Synthesized      Largest items
+==================== ======== ================ =====================================
+``sop_ldpc_lanes``   87,000   about 120,000    313 cells and 73 flops a lane (one
+                              (313 x 384)      lane and 32 lanes synthesized)
+``sop_ldpc_shift``   50,000   52,272           27,030 AO222, 10,570 select buffers,
+                                               6,198 flops
+``sop_ldpc_ratercv`` 3,000    13,360           768 staging flops, run rotator
+``sop_ldpc_harq``    3,000    13,081           four 192-bit pipeline stages,
+                                               forwarding, loader
+``sop_ldpc_graph``   5,000    8,638            shift-value ROM of 36,936 bits
+                                               (about 6,160 cells)
+``sop_ldpc_core``    4,000    8,477            APP write-port select (3,072),
+                                               readout and loader registers
+``sop_ldpc_output``  3,000    6,062            three 64-bit CRC steps, rotator
+``sop_ldpc_host``    5,000    5,997            setup registers, counters
+total                160,000  about 228,000
+==================== ======== ================ =====================================
+
+The shift network was chosen from eight forms synthesized alone at
+LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
+cells, because a 2:1 multiplexer maps to about two cells in this flow. The
+form kept shifts the lanes below Z − delta down by delta and the lanes above
+it up by Z − delta, without wrap-around, in stages that move 0, 1 or 2 times
+a power of three under one-hot selects held in flops, which map to one AO222
+per bit. Placing the first register between stage groups instead of at the
+input doubled the count (111,572 cells).
+
+Timing
+------
+
+Every unit synthesized alone meets 3,125 ps at the slow corner before layout
+with the project's SDC, which cuts the pins between units at 1,500 ps. The
+smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
+compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
+network has +1,544 ps, the core +798 ps, the host +828 ps.
 
 Storage map
 -----------
