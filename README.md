@@ -211,11 +211,53 @@ around and says so:
 
 ### Measured results
 
-«LDPC_RESULTS»
+| figure | result | target | measured by |
+|---|---|---|---|
+| T1: 16 CBs of BG1, Z = 384, KP = 8,448, QPSK, E = 25,344, 46 layers, 8 iterations without early stop | 73,371 cycles (589 Mbit/s of CB bits) | at most 86,500 cycles (500 Mbit/s) | `make test` (ldpc_t1) |
+| T2: 16 CBs of the same code, 256QAM, E = 9,392, 5 layers, 8 iterations without early stop | 24,195 cycles (1.79 Gbit/s) | at most 28,800 cycles (1.5 Gbit/s) | `make test` (ldpc_t2) |
+| latency of one T1 CB on an idle decoder, last LLR beat to result header | 4,394 cycles | at most 5,000 | `make test` (ldpc_latency) |
+| noiseless py3gpp CBs at LANES = 384 (both base graphs, every set index at its smallest and largest Z, Z = 2 and 384, fillers, every QM and RV, E below and above NCB, NCB below N, 4 and all layers) | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless) |
+| the same kind of set with Z up to 64 at LANES = 64 | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless_small) |
+| noisy CBs, HARQ sequences (RV 0, 2, 3, 1 combined, new data over old regions), overlapping regions, BG2 after BG1 | 82 CBs bit exact with the model in status, iterations and payload, HARQ regions equal at every sync point | all | `make test` (ldpc_noisy, ldpc_harq, ldpc_overlap, ldpc_bg_switch) |
+| RTL against the fixed-point model at A1, A2 and A3 | 200 frames per point bit exact (A3: 400 CBs, RV 0 then RV 2 combined) | 200 frames per point | `make test` (ldpc_accuracy_a1, _a2, _a3) |
+| fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
+| fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
+| fixed-point loss at 1% block error rate, A3 (A1's code, 256QAM, E = 9,392, RV 0 and RV 2 combined) | 0.06 dB (1% at 15.25 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
+| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit but one excluded with its reason | 90% | `make coverage BLOCK=ldpc` |
+| standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
+| worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
+«SYNTH384»
+
+The cycle bound of `doc/ldpc/interface.rst` is checked on every decoded CB of
+every top-level test. The accuracy figures come from
+`dv/ldpc/model/ACCURACY.txt` (6 x 960 frames per SNR point at A1 and A3,
+6 x 2,880 at A2, a log-linear fit around 1%), with the testbench demapper
+scaling the max-log LLR by 3 for QPSK and 5 for 16QAM and 256QAM before
+rounding to 6 bits.
 
 ### Known issues
 
-«LDPC_KNOWN»
+- Area: the block misses its target of under 165,000 standard cells outside
+  macros at LANES = 384. Every unit synthesized alone is over its budget, and
+  together they come to about 228,000 cells (table in `doc/ldpc/design.rst`,
+  section Area). «SYNTH_KNOWN»
+- Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
+  BLOCK=ldpc`) are not built, and the targets fail with a message.
+- The formal check of the core's scoreboard is bounded at 14 clock cycles, not
+  a k-induction proof, and covers neither the stop rule nor the readout data.
+  No formal proof of the host's result order or of the HARQ forwarding is
+  built. Both are checked by concurrent assertions in every simulation.
+- Combining runs below eight soft bits a cycle for Z below 16 (2.1 at Z = 2,
+  6.2 to 6.6 at Z = 8, measured by the combine unit test) and at about half
+  that rate while the CB ahead loads, as the specification allows.
+- The descriptor queue takes a 17th descriptor while one waits in setup, so the
+  testbench's cover point for a stall between the two beats of a descriptor is
+  unreachable and excluded from coverage with that reason.
+- No top-level test reaches a saturated CYCLES field (the host unit test
+  does) or a CB with KP at most Z (the output unit test does). The LANES = 384
+  tests run without backpressure or reset, which the LANES = 64 tests cover.
+- The accuracy run was made on a loaded machine in about 23 minutes, and the
+  demapper scale of 64QAM was not measured.
 
 ## Layout
 
@@ -250,7 +292,7 @@ This is the test command. Every target runs both blocks, and `BLOCK=polar` or
 `BLOCK=ldpc` runs one of them (`make test BLOCK=ldpc`). `.ci/run` installs the
 Python packages of `dv/model/requirements.txt` and
 `dv/ldpc/model/requirements.txt`, runs the test command and then
-`make formal coverage mutants BLOCK=polar`«CI_LDPC». The tools are Verilator 5.052,
+`make formal coverage` and `make mutants BLOCK=polar`. The tools are Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, Verible and Python 3.11 with NumPy
 and py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
 `JOBS` sets how many LDPC test entries run at once (4 by default, `.ci/run`
@@ -261,8 +303,8 @@ uses every core).
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build, `verible-verilog-format --verify` on the RTL and testbench sources except the generated `rtl/sop_tables_pkg.sv` | the same at LANES = 384 and 64, except the generated `rtl/ldpc/sop_ldpc_tables_pkg.sv` |
 | `make elab` | Yosys `check -assert` for loops and multiple drivers, latch check outside `sop_clock_gate`, slang check for variables never assigned | the same on `sop_ldpc_top` |
 | `make test` | model self-checks, six unit testbenches and the top-level tests of `dv/tests.list` | model self-checks, seven unit testbenches and the top-level tests of `dv/ldpc/tests.list`, in parallel |
-| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) | «FORMAL_ROW» |
-| `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | «COVERAGE_ROW» |
+| `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) | SymbiYosys bounded check of the core's scoreboard, layer slots and write-back order (LANES = 32, 14 cycles), its cover run, and the same properties as concurrent assertions in a 200,000-cycle Verilator run |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | line and branch coverage of `rtl/ldpc` and the shared primitives over the 64-lane top-level tests and the host and output unit tests, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | «MUTANTS_ROW» |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget |
 | `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails |
