@@ -149,14 +149,14 @@ every lifting size from 2 to 384 by layered normalized min-sum, one edge of
 384 lanes a cycle with up to three layers in flight, and keeps the soft bits
 of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
 that a retransmission is combined with what was received before. It is not
-released: the area target is missed and layout, netlist simulation, formal
-proofs, coverage and mutants are not all in place (known issues below).
+released: it misses its area target, and its layout, netlist simulation and
+mutant table are not built (known issues below).
 
 ```
  job AXIS ─► sop_ldpc_host: queue (16), check, setup, sequencer ─► result formatter ─► result AXIS
  AXI-Lite ◄► sop_ldpc_host registers, o_irq      │                        ▲ header, payload
                                                  ▼                        │
- LLR AXIS ─► sop_ldpc_ratercv ─► sop_ldpc_harq (HARQ buffer, combine, load)│
+ LLR AXIS ─► sop_ldpc_ratercv ─► sop_ldpc_harq (HARQ buffer, combine)     │
              (transposition,      │ 32 values a cycle                     │
               row runs)           ▼                                       │
              sop_ldpc_graph ─► sop_ldpc_core (APP memory, rotation,       │
@@ -243,6 +243,8 @@ rounding to 6 bits.
   section Area). «SYNTH_KNOWN»
 - Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
   BLOCK=ldpc`) are not built, and the targets fail with a message.
+- The LDPC decoder has no mutant table yet, so `make mutants BLOCK=ldpc`
+  fails with a message and CI runs the polar decoder's mutants only.
 - The formal check of the core's scoreboard is bounded at 14 clock cycles, not
   a k-induction proof, and covers neither the stop rule nor the readout data.
   No formal proof of the host's result order or of the HARQ forwarding is
@@ -305,7 +307,7 @@ uses every core).
 | `make test` | model self-checks, six unit testbenches and the top-level tests of `dv/tests.list` | model self-checks, seven unit testbenches and the top-level tests of `dv/ldpc/tests.list`, in parallel |
 | `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) | SymbiYosys bounded check of the core's scoreboard, layer slots and write-back order (LANES = 32, 14 cycles), its cover run, and the same properties as concurrent assertions in a 200,000-cycle Verilator run |
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | line and branch coverage of `rtl/ldpc` and the shared primitives over the 64-lane top-level tests and the host and output unit tests, with the test-plan cover points |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | «MUTANTS_ROW» |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | not built yet, fails |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget |
 | `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails |
 | `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | not built, fails |
