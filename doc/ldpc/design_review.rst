@@ -27,7 +27,7 @@ its severity, the fix and the test or run that covers it. The test names are
      - A first-touch bit per region word for a new-data CB. The first
        request writes its lanes and zeros in the others, later requests add,
        and zero fill writes only untouched words.
-     - ``top_harq``, ``top_t2``, ``unit_combine``
+     - ``ldpc_harq``, ``ldpc_t2``, ``ldpc_unit_combine``
    * - L2
      - Base graph 1, Z = 384, KP = 8,000 (448 fillers), QPSK, E = 16,000,
        RV 0. Row 1 starts at e-index 8,000, which py3gpp places at position
@@ -35,7 +35,7 @@ its severity, the fix and the test or run that covers it. The test names are
      - serious
      - Row starts are computed in filler-free index space, wrapping at
        NCB − F, and mapped back past the filler range.
-     - ``top_noiseless``, ``unit_combine``, ``unit_host``
+     - ``ldpc_noiseless``, ``ldpc_unit_combine``, ``ldpc_unit_host``
    * - L3
      - Five decoded layers with even and odd record banks. Layers 4 and 0
        share the even bank, so the write of layer 4's record during layer 0's
@@ -44,8 +44,8 @@ its severity, the fix and the test or run that covers it. The test names are
      - One single-port record bank. The old record is read once at the
        layer's start and held in lane flops, and a record write waits a
        cycle for a read.
-     - ``top_t2``, ``top_noisy`` (odd layer counts over several
-       iterations), ``unit_lanes``
+     - ``ldpc_t2``, ``ldpc_noisy`` (odd layer counts over several
+       iterations), ``ldpc_unit_lanes``
    * - L4
      - A shift network for any Z up to 384 needs about 50,000 cells against
        30,000, and a flop transposition buffer about 4,500 flops. The total
@@ -54,7 +54,7 @@ its severity, the fix and the test or run that covers it. The test names are
      - Area table redone (160,000 cells), transposition buffer in a
        register-file macro, target under 165,000 cells, the shifter and one
        lane synthesized alone before the rest.
-     - ``make synth BLOCK=ldpc``
+     - ``make synth BLOCK=ldpc`` (the shifter and one lane were synthesized alone first; the block still misses its area target, README known issues)
    * - L5
      - Base graph 1 rows 0 to 3 share 12 or 13 of their 19 columns and every
        extension row holds column 0 or 1. A nine-cycle loop with two layers
@@ -63,19 +63,19 @@ its severity, the fix and the test or run that covers it. The test names are
      - serious
      - Three layers in flight, a seven-cycle loop, and the cycle bound
        derived from that depth.
-     - ``top_t1``, ``top_latency``, the cycle bound on every CB
+     - ``ldpc_t1``, ``ldpc_latency``, the cycle bound on every CB
    * - l1
      - A length-error or rejected CB never loads, so a later combine into an
        overlapping region would wait for it forever.
      - minor
      - Such a CB leaves the overlap check when its error is known.
-     - ``top_errors``, ``unit_host``
+     - ``ldpc_errors``, ``ldpc_unit_host``
    * - l2
      - For Z below 8 a HARQ word holds fewer than 8 values, so combining
        runs below the stream rate.
      - minor
      - Stated in the specification as a throughput limit.
-     - ``top_noiseless_small`` (Z = 2 to 7 under the cycle bound)
+     - ``ldpc_noiseless_small`` (Z = 2 to 7 under the cycle bound)
 
 Review of the design as built
 -----------------------------
@@ -108,7 +108,7 @@ budget, and found no fault in them. Its findings are below.
      - The FIFO entry carries the read hard decision beside V2C, nine bits
        per lane (54 register-file macros at LANES = 384). The manual's storage
        map now says so.
-     - ``unit_lanes``, ``ldpc_noisy`` (ITERATIONS compared with the model)
+     - ``ldpc_unit_lanes``, ``ldpc_noisy`` (ITERATIONS compared with the model)
    * - D2
      - NCB − F below 32 lets one row run of 32 positions wrap more than once.
        Base graph 2, Z = 2, KP = 20, NCB = 17, QM = 2, E = 128: row 1 of block
@@ -116,7 +116,7 @@ budget, and found no fault in them. Its findings are below.
      - serious
      - Such a descriptor is rejected (NCB − F < 32). NCB = N always gives
        NCB − F >= 42Z, so no real configuration is lost.
-     - ``ldpc_errors``, ``unit_host``
+     - ``ldpc_errors``, ``ldpc_unit_host``
    * - D3
      - A first-touch write of −32 must store −31, and a combine of stored 31
        with −32 must give −1, so neither a plain write nor a clamp at the LLR
@@ -125,7 +125,7 @@ budget, and found no fault in them. Its findings are below.
      - First-touch lanes pass through the saturating adder with a zero
        operand.
      - ``ldpc_harq`` (noisy soft bits of −32 in new data, region checked),
-       ``unit_combine``
+       ``ldpc_unit_combine``
    * - D4
      - The manual placed zero fill after the packet. For T2 that is about 498
        words per CB, so the combine of about 1,680 cycles would set the CB
@@ -133,8 +133,8 @@ budget, and found no fault in them. Its findings are below.
      - minor
      - Zero fill starts with the combine in bank cycles that nothing else
        uses, which the first-touch rule allows, and the manual says so. T2
-       measures 23,123 cycles for 16 CBs against 28,800, and the T1 latency
-       4,333 against 5,000.
+       measures 24,195 cycles for 16 CBs against 28,800, and the T1 latency
+       4,394 against 5,000.
      - ``ldpc_t2``, ``ldpc_latency``
    * - D5
      - The specification said the cycle bound holds under backpressure on
@@ -157,7 +157,7 @@ budget, and found no fault in them. Its findings are below.
      - The core clears the scoreboard, slots, replay queue and in-flight
        counts at decode start, and the manual says so.
      - ``ldpc_noiseless`` (back-to-back CBs that stop after one iteration),
-       ``unit_core``
+       ``ldpc_unit_core``
    * - D8
      - The specification left open whether the descriptor queue counts a
        descriptor in setup, when RESULT_PENDING falls, what an unaligned
