@@ -226,7 +226,7 @@ around and says so:
 | line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit but one excluded with its reason | 90% | `make coverage BLOCK=ldpc` |
 | standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
-«SYNTH384»
+| standard cells outside macros at LANES = 384, whole block | not measured: `make synth BLOCK=ldpc` was started and had not finished after about 60 minutes (units synthesized alone: about 228,000, `doc/ldpc/design.rst`) | under 165,000 | `make synth BLOCK=ldpc` |
 
 The cycle bound of `doc/ldpc/interface.rst` is checked on every decoded CB of
 every top-level test. The accuracy figures come from
@@ -240,7 +240,10 @@ rounding to 6 bits.
 - Area: the block misses its target of under 165,000 standard cells outside
   macros at LANES = 384. Every unit synthesized alone is over its budget, and
   together they come to about 228,000 cells (table in `doc/ldpc/design.rst`,
-  section Area). «SYNTH_KNOWN»
+  section Area). The whole block at LANES = 64 gives 81,414 cells.
+  `make synth BLOCK=ldpc` at LANES = 384 maps every lane's kept blocks one
+  by one and had not finished after about 60 minutes, so the full-size count
+  and slack are not measured yet.
 - Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
   BLOCK=ldpc`) are not built, and the targets fail with a message.
 - The LDPC decoder has no mutant table yet, so `make mutants BLOCK=ldpc`
