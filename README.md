@@ -223,7 +223,7 @@ around and says so:
 | fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A3 (A1's code, 256QAM, E = 9,392, RV 0 and RV 2 combined) | 0.06 dB (1% at 15.25 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
-| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit but one excluded with its reason | 90% | `make coverage BLOCK=ldpc` |
+| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
 | standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | standard cells outside macros at LANES = 384, whole block | not measured: `make synth BLOCK=ldpc` was started and had not finished after about 60 minutes (units synthesized alone: about 228,000, `doc/ldpc/design.rst`) | under 165,000 | `make synth BLOCK=ldpc` |
@@ -255,9 +255,10 @@ rounding to 6 bits.
 - Combining runs below eight soft bits a cycle for Z below 16 (2.1 at Z = 2,
   6.2 to 6.6 at Z = 8, measured by the combine unit test) and at about half
   that rate while the CB ahead loads, as the specification allows.
-- The descriptor queue takes a 17th descriptor while one waits in setup, so the
-  testbench's cover point for a stall between the two beats of a descriptor is
-  unreachable and excluded from coverage with that reason.
+- The job port never stalls between the two beats of a descriptor, because
+  the host takes a first beat only when a queue slot is free. The testbench
+  therefore has no cover point for that stall, which the specification
+  allows.
 - No top-level test reaches a saturated CYCLES field (the host unit test
   does) or a CB with KP at most Z (the output unit test does). The LANES = 384
   tests run without backpressure or reset, which the LANES = 64 tests cover.
