@@ -206,28 +206,28 @@ Area
 The plan budgeted 160,000 standard cells outside macros at LANES = 384, with
 the lanes and the shift network carrying most of it. Each unit was
 synthesized alone with the project's flow settings (``SYNTH_ARGS = -noabc``)
-as soon as it worked, and the table gives those figures. They are well above
-the budget, so the block misses its area target of 165,000 cells (README,
-known issues).
+as soon as it worked, and ``make synth BLOCK=ldpc`` then synthesized the whole
+block at LANES = 384. The table gives both. The block misses its area target
+of 165,000 cells (README, known issues).
 
-==================== ======== ================ =====================================
-Unit                 Budget   Synthesized      Largest items
-==================== ======== ================ =====================================
-``sop_ldpc_lanes``   87,000   about 120,000    313 cells and 73 flops a lane (one
-                              (313 x 384)      lane and 32 lanes synthesized)
-``sop_ldpc_shift``   50,000   52,272           27,030 AO222, 10,570 select buffers,
-                                               6,198 flops
-``sop_ldpc_ratercv`` 3,000    13,360           768 staging flops, run rotator
-``sop_ldpc_harq``    3,000    13,081           four 192-bit pipeline stages,
-                                               forwarding, loader
-``sop_ldpc_graph``   5,000    8,638            shift-value ROM of 36,936 bits
-                                               (about 6,160 cells)
-``sop_ldpc_core``    4,000    8,477            APP write-port select (3,072),
-                                               readout and loader registers
-``sop_ldpc_output``  3,000    6,062            three 64-bit CRC steps, rotator
-``sop_ldpc_host``    5,000    5,997            setup registers, counters
-total                160,000  about 228,000
-==================== ======== ================ =====================================
+==================== ======== ========= ========= =====================================
+Unit                 Budget   Alone     In block  Largest items
+==================== ======== ========= ========= =====================================
+``sop_ldpc_lanes``   87,000   313 a     139,365   73 flops a lane, V2C arithmetic,
+                              lane                FIFO and edge-sign read selects
+``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
+                                                  6,198 flops
+``sop_ldpc_ratercv`` 3,000    13,360    13,038    768 staging flops, run rotator
+``sop_ldpc_harq``    3,000    13,081    12,962    four 192-bit pipeline stages,
+                                                  forwarding, loader
+``sop_ldpc_graph``   5,000    8,638     8,788     shift-value ROM of 36,936 bits
+``sop_ldpc_core``    4,000    8,477     8,457     APP write-port select (3,072),
+                                                  readout and loader registers
+``sop_ldpc_output``  3,000    6,062     5,942     three 64-bit CRC steps, rotator
+``sop_ldpc_host``    5,000    5,997     5,279     setup registers, counters
+``sop_ldpc_top``     0        ---       970       wiring buffers
+total                160,000            247,128   173 macros
+==================== ======== ========= ========= =====================================
 
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
@@ -241,8 +241,9 @@ input doubled the count (111,572 cells).
 Timing
 ------
 
-Every unit synthesized alone meets 3,125 ps at the slow corner before layout
-with the project's SDC, which cuts the pins between units at 1,500 ps. The
+The whole block meets 3,125 ps at the slow corner before layout with +391 ps
+(``make synth BLOCK=ldpc``), and so does every unit synthesized alone with the
+project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
 compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
 network has +1,544 ps, the core +798 ps, the host +828 ps.

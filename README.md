@@ -226,7 +226,8 @@ around and says so:
 | line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
 | standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
-| standard cells outside macros at LANES = 384, whole block | not measured: `make synth BLOCK=ldpc` was started and had not finished after about 60 minutes (units synthesized alone: about 228,000, `doc/ldpc/design.rst`) | under 165,000 | `make synth BLOCK=ldpc` |
+| standard cells outside macros at LANES = 384 (173 macros), whole block | 247,128 (missed) | under 165,000 | `make synth BLOCK=ldpc` |
+| worst setup slack, slow corner, before placement, LANES = 384 | +391 ps | not negative | `make synth BLOCK=ldpc` |
 
 The cycle bound of `doc/ldpc/interface.rst` is checked on every decoded CB of
 every top-level test. The accuracy figures come from
@@ -238,12 +239,12 @@ rounding to 6 bits.
 ### Known issues
 
 - Area: the block misses its target of under 165,000 standard cells outside
-  macros at LANES = 384. Every unit synthesized alone is over its budget, and
-  together they come to about 228,000 cells (table in `doc/ldpc/design.rst`,
-  section Area). The whole block at LANES = 64 gives 81,414 cells.
-  `make synth BLOCK=ldpc` at LANES = 384 maps every lane's kept blocks one
-  by one and had not finished after about 60 minutes, so the full-size count
-  and slack are not measured yet.
+  macros at LANES = 384. `make synth BLOCK=ldpc` gives 247,128 cells, and
+  every unit is over its budget, most of all the lanes (139,365 against
+  87,000, about 313 cells a lane) and the rate recovery and HARQ unit (26,000
+  against 6,000). The table is in `doc/ldpc/design.rst`, section Area. This
+  is the first attempt at the target. The synthesis maps every lane's kept
+  blocks one by one and takes about 85 minutes.
 - Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
   BLOCK=ldpc`) are not built, and the targets fail with a message.
 - The LDPC decoder has no mutant table yet, so `make mutants BLOCK=ldpc`
