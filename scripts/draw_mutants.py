@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for mutation testing into dv/mutants/mutants.tsv.
+"""Draw one-line RTL faults for mutation testing into a block's mutant table.
 
-Lines are drawn with shuf on a fixed seed. A later draw (--add) keeps every
-existing row and appends new ones on lines not drawn before.
+The polar decoder's table is dv/mutants/mutants.tsv and the LDPC decoder's
+(--block ldpc) is dv/ldpc/mutants/mutants.tsv. Lines are drawn with shuf on a
+fixed seed. A later draw (--add) keeps every existing row and appends new ones
+on lines not drawn before.
 """
 
 import argparse
@@ -32,6 +34,26 @@ FILE_TEST = {
     "sop_scu_pe.sv": "unit_pe",
     "sop_scu_pe_adder.sv": "unit_pe",
     "sop_scu_pe_output.sv": "unit_pe",
+}
+
+# the LDPC decoder's units, each against its own unit test (from dv/ldpc/tests.list)
+LDPC_UNITS = {
+    "host": ("ldpc_unit_host", "sop_ldpc_host.sv sop_ldpc_host_regs.sv sop_ldpc_host_result.sv "
+             "sop_ldpc_host_seq.sv sop_ldpc_host_setup.sv"),
+    "ratercv": ("ldpc_unit_combine", "sop_ldpc_ratercv.sv sop_ldpc_ratercv_request.sv sop_ldpc_ratercv_transpose.sv"),
+    "harq": ("ldpc_unit_combine", "sop_ldpc_harq.sv sop_ldpc_harq_load.sv sop_ldpc_harq_touch.sv"),
+    "graph": ("ldpc_unit_graph", "sop_ldpc_graph.sv"),
+    "shift": ("ldpc_unit_shift", "sop_ldpc_shift.sv"),
+    "lanes": ("ldpc_unit_lanes", "sop_ldpc_lanes.sv sop_ldpc_lane.sv sop_ldpc_lane_less.sv "
+              "sop_ldpc_lane_ripple.sv sop_ldpc_lane_select.sv"),
+    "core": ("ldpc_unit_core", "sop_ldpc_core.sv sop_ldpc_core_replay.sv"),
+    "output": ("ldpc_unit_output", "sop_ldpc_output.sv sop_ldpc_output_crc.sv"),
+}
+
+# units, per-file tests, RTL folder, table and seed of each block
+BLOCKS = {
+    "polar": (UNITS, FILE_TEST, "rtl", "dv/mutants/mutants.tsv", "soursop-scl mutants"),
+    "ldpc": (LDPC_UNITS, {}, "rtl/ldpc", "dv/ldpc/mutants/mutants.tsv", "soursop-scl ldpc mutants"),
 }
 
 HEADER = (
@@ -160,12 +182,16 @@ def classify(code):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
-    parser.add_argument("--seed", default="soursop-scl mutants")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="polar")
+    parser.add_argument("--table", help="the block's table unless given")
+    parser.add_argument("--seed", help="the block's seed unless given")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     args = parser.parse_args()
+    units, file_test, rtl, default_table, default_seed = BLOCKS[args.block]
+    args.table = args.table or str(ROOT / default_table)
+    args.seed = args.seed or default_seed
 
     table = pathlib.Path(args.table)
     existing = []
@@ -180,11 +206,11 @@ def main():
 
     # candidate lines not drawn before, shuffled by shuf on the seed
     pool = {}
-    for unit, (_, files) in UNITS.items():
+    for unit, (_, files) in units.items():
         for name in files.split():
-            for number, raw in code_lines(ROOT / "rtl" / name):
+            for number, raw in code_lines(ROOT / rtl / name):
                 code = raw.split("//", 1)[0]
-                if sites(code) and (f"rtl/{name}", str(number)) not in drawn:
+                if sites(code) and (f"{rtl}/{name}", str(number)) not in drawn:
                     pool[f"{name}:{number}"] = (unit, name, number, classify(code), raw)
     order = subprocess.run(
         ["bash", "-c", 'shuf --random-source=<(yes "$0")', args.seed],
@@ -197,10 +223,10 @@ def main():
     # round robin over the units for each class
     picked = []
     for kind, wanted in (("control", args.control), ("datapath", args.datapath)):
-        queues = {unit: [k for k in order if pool[k][0] == unit and pool[k][3] == kind] for unit in UNITS}
+        queues = {unit: [k for k in order if pool[k][0] == unit and pool[k][3] == kind] for unit in units}
         taken = 0
         while taken < wanted and any(queues.values()):
-            for unit in UNITS:
+            for unit in units:
                 if taken < wanted and queues[unit]:
                     picked.append(queues[unit].pop(0))
                     taken += 1
@@ -215,9 +241,9 @@ def main():
         options = sites(code)
         digest = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16)
         rows.append(dict(zip(COLUMNS, [
-            f"m{next_id:02d}", unit, f"rtl/{name}", str(number), kind, code.strip(),
+            f"m{next_id:02d}", unit, f"{rtl}/{name}", str(number), kind, code.strip(),
             apply(code, options[digest % len(options)]).strip(),
-            FILE_TEST.get(name, UNITS[unit][0]), "",
+            file_test.get(name, units[unit][0]), "",
         ])))
         next_id += 1
     table.parent.mkdir(parents=True, exist_ok=True)
