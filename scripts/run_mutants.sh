@@ -1,16 +1,53 @@
 #!/usr/bin/env bash
-# usage: scripts/run_mutants.sh <build-dir> [id ...]
-# Each row of dv/mutants/mutants.tsv is applied to its own copy of rtl/ and dv/
-# and its test is run there. A test failure is a kill. A build error, a missing
-# line or a wall-clock time-out is not. A survivor with an eqy proof in
-# dv/mutants/<id>.eqy passes only when the proof holds on this run, and any other
-# survivor only when the table waives it.
+# usage: scripts/run_mutants.sh [--block polar|ldpc] <build-dir> [id ...]
+# Each row of the block's table (dv/mutants/mutants.tsv for the polar decoder,
+# dv/ldpc/mutants/mutants.tsv for the LDPC decoder) is applied to its own copy of
+# rtl/ and dv/ and its test is run there. A test failure is a kill. A build error,
+# a missing line or a wall-clock time-out is not. A survivor with an eqy proof
+# <id>.eqy beside the table passes only when the proof holds on this run, and any
+# other survivor only when the table waives it.
 set -uo pipefail
 
+if [[ ${1:-} == --block ]]; then
+  export MUTANT_BLOCK=$2
+  shift 2
+fi
+
 root=$(cd "$(dirname "$0")/.." && pwd)
-table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
+
+# per block: table folder, test list, lint, tests sharing one top-level copy,
+# tests started first and the log lines of a failed build
+case ${MUTANT_BLOCK:-polar} in
+polar)
+  folder=dv/mutants
+  list=dv/tests.list
+  lint=(--top-module sop_top -f rtl/sop_top.f)
+  shared='^top_'
+  unshared='^$'
+  first='^(top_|unit_select)'
+  build_failed='build failed'
+  default_limit=900
+  ;;
+ldpc)
+  folder=dv/ldpc/mutants
+  list=dv/ldpc/tests.list
+  lint=(--top-module sop_ldpc_top -f rtl/ldpc/sop_ldpc_top.f)
+  shared='^ldpc_'
+  unshared='^ldpc_(unit_|model$)'
+  first='^ldpc_(unit_lanes|unit_shift|unit_host)$'
+  # a unit test prints its build log, so a Verilator or compiler error marks a failed build
+  build_failed='build failed|%Error: Exiting due to|%Error: make .* exited with'
+  default_limit=300
+  ;;
+*)
+  echo "unknown block ${MUTANT_BLOCK}, polar or ldpc"
+  exit 1
+  ;;
+esac
+
+table=${MUTANT_TABLE:-$root/$folder/mutants.tsv}
 jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-$default_limit}
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$table"; }
 
@@ -20,16 +57,16 @@ copy_tree() {
   cp -r "$root/rtl" "$root/dv" "$1/"
 }
 
-# one dv/tests.list entry in a copy: passed, failed, timeout, build error or no such test
+# one test list entry in a copy: passed, failed, timeout, build error or no such test
 run_test() {
   local dir=$1 test=$2 log=$3 command status
-  command=$(awk -F'|' -v name="$test" '{gsub(/^ +| +$/, "", $1)} $1 == name {print $2}' "$dir/dv/tests.list")
+  command=$(awk -F'|' -v name="$test" '{gsub(/^ +| +$/, "", $1)} $1 == name {print $2}' "$dir/$list")
   [[ -n $command ]] || { echo "no such test" | tee "$log"; return; }
   (cd "$dir" && SOP_BUILD=$dir/build timeout -k 10 "$limit" bash -c "$command") >"$log" 2>&1
   status=$?
   if ((status == 124 || status == 137)); then
     echo "timeout"
-  elif grep -q "build failed" "$log" || [[ -z $(find "$dir/build" -type f -perm -u+x -print -quit) ]]; then
+  elif grep -qE "$build_failed" "$log" || [[ -z $(find "$dir/build" -type f -perm -u+x -print -quit) ]]; then
     echo "build error"
   elif ((status != 0)); then
     echo "failed"
@@ -61,17 +98,17 @@ if number >= len(lines) or old not in lines[number]:
 lines[number] = lines[number].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))' "$dir/$file" "$line" "$old" "$new"; then
     result="line gone"
-  elif ! (cd "$dir" && verilator --lint-only -Wall --top-module sop_top -f rtl/sop_top.f) >"$dir/lint.log" 2>&1; then
+  elif ! (cd "$dir" && verilator --lint-only -Wall "${lint[@]}") >"$dir/lint.log" 2>&1; then
     result="build error"
   else
     result=$(run_test "$dir" "$test" "$dir/test.log")
     [[ $result == failed ]] && result=killed
     [[ $result == passed ]] && result=survived
     # a survivor with a proof passes by the proof alone
-    if [[ $result == survived && -f $dir/dv/mutants/$3.eqy ]]; then
+    if [[ $result == survived && -f $dir/$folder/$3.eqy ]]; then
       ln -s "$root" "$dir/gold"
       result="not proved"
-      (cd "$dir" && timeout -k 10 "$limit" eqy -f "dv/mutants/$3.eqy" -d eqy) >"$dir/eqy.log" 2>&1 &&
+      (cd "$dir" && timeout -k 10 "$limit" eqy -f "$folder/$3.eqy" -d eqy) >"$dir/eqy.log" 2>&1 &&
         result=equivalent
     fi
   fi
@@ -95,12 +132,13 @@ fi
 # every test also runs without a fault, since a test that fails anyway kills
 # nothing, and the top-level and select runs take longest, so they start first
 mapfile -t tests < <(for id in "${ids[@]}"; do row "$id" | cut -f8; done | sort -u)
-mapfile -t top_tests < <(printf '%s\n' "${tests[@]}" | grep '^top_')
+mapfile -t top_tests < <(printf '%s\n' "${tests[@]}" | grep -E "$shared" | grep -vE "$unshared")
 {
   ((${#top_tests[@]})) && echo "--clean $build/top ${top_tests[*]}"
-  printf '%s\n' "${tests[@]}" | grep -v '^top_' | awk -v b="$build" '{print "--clean " b "/unit-" $1 " " $1}'
+  printf '%s\n' "${tests[@]}" | awk -v s="$shared" -v u="$unshared" -v b="$build" \
+    '!($1 ~ s && $1 !~ u) {print "--clean " b "/unit-" $1 " " $1}'
   for id in "${ids[@]}"; do row "$id"; done |
-    awk -F'\t' -v b="$build" '{print ($8 ~ /^(top_|unit_select)/ ? 0 : 1), "--mutant", b, $1}' |
+    awk -F'\t' -v b="$build" -v f="$first" '{print ($8 ~ f ? 0 : 1), "--mutant", b, $1}' |
     sort -s -k1,1 | cut -d' ' -f2-
 } | xargs -P "$jobs" -L 1 bash "$0"
 
