@@ -16,7 +16,8 @@ fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 # per block: table folder, test list, lint, tests sharing one top-level copy,
-# tests started first and the log lines of a failed build
+# tests started first and the log lines of a failed build. Every LDPC unit test
+# builds with -Wall as errors, so its own build stands in for the lint.
 case ${MUTANT_BLOCK:-polar} in
 polar)
   folder=dv/mutants
@@ -31,7 +32,7 @@ polar)
 ldpc)
   folder=dv/ldpc/mutants
   list=dv/ldpc/tests.list
-  lint=(--top-module sop_ldpc_top -f rtl/ldpc/sop_ldpc_top.f)
+  lint=()
   shared='^ldpc_'
   unshared='^ldpc_(unit_|model$)'
   first='^ldpc_(unit_lanes|unit_shift|unit_host)$'
@@ -98,7 +99,7 @@ if number >= len(lines) or old not in lines[number]:
 lines[number] = lines[number].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))' "$dir/$file" "$line" "$old" "$new"; then
     result="line gone"
-  elif ! (cd "$dir" && verilator --lint-only -Wall "${lint[@]}") >"$dir/lint.log" 2>&1; then
+  elif ((${#lint[@]})) && ! (cd "$dir" && verilator --lint-only -Wall "${lint[@]}") >"$dir/lint.log" 2>&1; then
     result="build error"
   else
     result=$(run_test "$dir" "$test" "$dir/test.log")
