@@ -3,9 +3,10 @@
 # Each row of the block's table (dv/mutants/mutants.tsv for the polar decoder,
 # dv/ldpc/mutants/mutants.tsv for the LDPC decoder) is applied to its own copy of
 # rtl/ and dv/ and its test is run there. A test failure is a kill. A build error,
-# a missing line or a wall-clock time-out is not. A survivor with an eqy proof
-# <id>.eqy beside the table passes only when the proof holds on this run, and any
-# other survivor only when the table waives it.
+# a missing line or a wall-clock time-out is not. A survivor with a proof beside
+# the table, an eqy proof <id>.eqy or a SymbiYosys proof <id>.sby, passes only
+# when the proof holds on this run, and any other survivor only when the table
+# waives it.
 set -uo pipefail
 
 if [[ ${1:-} == --block ]]; then
@@ -111,6 +112,11 @@ open(path, "w").write("\n".join(lines))' "$dir/$file" "$line" "$old" "$new"; the
       result="not proved"
       (cd "$dir" && timeout -k 10 "$limit" eqy -f "$folder/$3.eqy" -d eqy) >"$dir/eqy.log" 2>&1 &&
         result=equivalent
+    elif [[ $result == survived && -f $dir/$folder/$3.sby ]]; then
+      ln -s "$root" "$dir/gold"
+      result="not proved"
+      (cd "$dir" && timeout -k 10 "$limit" sby -f "$folder/$3.sby") >"$dir/sby.log" 2>&1 &&
+        result=equivalent
     fi
   fi
   echo "$result" >"$dir/result"
@@ -124,7 +130,11 @@ mkdir -p "$build"
 mapfile -t ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF {print $1}' "$table")
 (($#)) && ids=("$@")
 
-waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 != ""' "$table" | wc -l)
+# a reason beside a proof is no waiver
+waivers=0
+while IFS=$'\t' read -r id _ _ _ _ _ _ _ waiver; do
+  [[ -n $waiver && ! -f $root/$folder/$id.eqy && ! -f $root/$folder/$id.sby ]] && waivers=$((waivers + 1))
+done < <(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
 if ((waivers > 2)); then
   echo "$waivers waivers in the table, at most 2 allowed"
   exit 1
