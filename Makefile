@@ -94,7 +94,10 @@ coverage-ldpc:
 formal-ldpc:
 	bash scripts/run_ldpc_formal.sh $(BUILD)/ldpc
 
-mutants-ldpc gls-ldpc pnr-ldpc:
+mutants-ldpc:
+	bash scripts/run_mutants.sh --block ldpc $(BUILD)/ldpc
+
+gls-ldpc pnr-ldpc:
 	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
 	@exit 1
 
