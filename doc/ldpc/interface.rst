@@ -239,7 +239,8 @@ The decoder is bit exact with the reference model. Its rules are:
   min1, and the sign product. Both minima start at 63. A value below min1
   moves min1 into min2 and takes its place, and a value equal to or above
   min1 and below min2 replaces min2, so the first of equal minima keeps
-  min1. The sign bit of a value is 1 when it is negative, and the sign
+  min1. Only floor(3m/4) of the minima reaches a C2V value, so which of two
+  edges with equal scaled minima keeps min1 changes no result. The sign bit of a value is 1 when it is negative, and the sign
   product is the XOR of the sign bits of the V2C values.
 - C2V_new of an edge has the magnitude floor(3m/4), where m is min2 for the
   edge that gave min1 and min1 for every other edge, and it is negative

@@ -149,8 +149,8 @@ every lifting size from 2 to 384 by layered normalized min-sum, one edge of
 384 lanes a cycle with up to three layers in flight, and keeps the soft bits
 of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
 that a retransmission is combined with what was received before. It is not
-released: it misses its area target, and its layout, netlist simulation and
-mutant table are not built (known issues below).
+released: it misses its area target, and its layout and netlist simulation
+are not built (known issues below).
 
 ```
  job AXIS ─► sop_ldpc_host: queue (16), check, setup, sequencer ─► result formatter ─► result AXIS
@@ -223,6 +223,7 @@ around and says so:
 | fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A3 (A1's code, 256QAM, E = 9,392, RV 0 and RV 2 combined) | 0.06 dB (1% at 15.25 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
+| mutants of `dv/ldpc/mutants/mutants.tsv` | 26 of 30 killed, 2 proved equivalent, 2 waived | every row killed or proved, at most 2 waived | `make mutants BLOCK=ldpc` |
 | line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
 | standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
@@ -247,8 +248,13 @@ rounding to 6 bits.
   blocks one by one and takes about 85 minutes.
 - Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
   BLOCK=ldpc`) are not built, and the targets fail with a message.
-- The LDPC decoder has no mutant table yet, so `make mutants BLOCK=ldpc`
-  fails with a message and CI runs the polar decoder's mutants only.
+- Of the 30 rows of `dv/ldpc/mutants/mutants.tsv`, 26 are killed by their
+  tests and none survives unresolved. m13 is proved equivalent by eqy at
+  LANES = 32 only (at 384 the proof had not finished after 15 minutes). m21
+  is proved equivalent by a SymbiYosys miter of the original and the mutated
+  lane (`dv/ldpc/mutants/m21.sby`), not by eqy or mcy, because the two lanes
+  differ in a stored index that only ties make equal. m01 and m27 are waived
+  with their reasons in the table.
 - The formal check of the core's scoreboard is bounded at 14 clock cycles, not
   a k-induction proof, and covers neither the stop rule nor the readout data.
   No formal proof of the host's result order or of the HARQ forwarding is
@@ -287,6 +293,9 @@ rounding to 6 bits.
 | `dv/ldpc/unit/` | LDPC unit testbenches of the shift network, lanes, core, graph, output, rate recovery with the HARQ unit, and host |
 | `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator and accuracy run |
 | `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time |
+| `dv/ldpc/formal/` | LDPC SymbiYosys checks |
+| `dv/ldpc/coverage/` | LDPC coverage exclusions, each with its reason |
+| `dv/ldpc/mutants/` | the LDPC mutant table (deliberate test bugs, applied to copies only) and the proofs of its two equivalent rows |
 | `doc/ldpc/` | LDPC specification, design manual and design-review table |
 
 ## Running
@@ -299,7 +308,7 @@ This is the test command. Every target runs both blocks, and `BLOCK=polar` or
 `BLOCK=ldpc` runs one of them (`make test BLOCK=ldpc`). `.ci/run` installs the
 Python packages of `dv/model/requirements.txt` and
 `dv/ldpc/model/requirements.txt`, runs the test command and then
-`make formal coverage` and `make mutants BLOCK=polar`. The tools are Verilator 5.052,
+`make formal coverage mutants`. The tools are Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, Verible and Python 3.11 with NumPy
 and py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
 `JOBS` sets how many LDPC test entries run at once (4 by default, `.ci/run`
@@ -312,7 +321,7 @@ uses every core).
 | `make test` | model self-checks, six unit testbenches and the top-level tests of `dv/tests.list` | model self-checks, seven unit testbenches and the top-level tests of `dv/ldpc/tests.list`, in parallel |
 | `make formal` | SymbiYosys proofs of the selection network (L = 4, 4-bit metrics), the row-pointer ownership (N = 32), the result order of `sop_host` (descriptor queue of four) and the tree-walk length of `sop_scu` (N = 32 and 64) | SymbiYosys bounded check of the core's scoreboard, layer slots and write-back order (LANES = 32, 14 cycles), its cover run, and the same properties as concurrent assertions in a 200,000-cycle Verilator run |
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | line and branch coverage of `rtl/ldpc` and the shared primitives over the 64-lane top-level tests and the host and output unit tests, with the test-plan cover points |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | not built yet, fails |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | the same for `dv/ldpc/mutants/mutants.tsv`, each against its unit test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget |
 | `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails |
 | `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | not built, fails |
