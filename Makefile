@@ -87,7 +87,6 @@ gls-polar:
 pnr-polar:
 	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
-# LDPC decoder targets that are not built yet fail, so that a default run never passes without them
 coverage-ldpc:
 	bash scripts/run_ldpc_coverage.sh $(BUILD)/ldpc
 
@@ -97,6 +96,7 @@ formal-ldpc:
 mutants-ldpc:
 	bash scripts/run_mutants.sh --block ldpc $(BUILD)/ldpc
 
+# LDPC decoder targets that are not built yet fail, so that a default run never passes without them
 gls-ldpc pnr-ldpc:
 	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
 	@exit 1

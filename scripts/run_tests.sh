@@ -15,6 +15,7 @@ while IFS='|' read -r name command; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   names+=("$name")
   log="$build/logs/$name.log"
+  rm -f "$log.status"
   while (($(jobs -rp | wc -l) >= jobs)); do
     wait -n
   done

@@ -129,10 +129,7 @@ def main():
     print(f"macros: {macros}")
     print(f"standard cells outside macros: {total} (budget {sum(BUDGET.values())}, target under 55000)")
 
-    slack = re.search(r"^worst setup slack: (-?[\d.]+) ps", sta.read_text(), re.M)
-    if not slack:
-        sys.exit(f"{sta}: no worst setup slack line")
-    print(f"worst setup slack at the slow corner: {slack.group(1)} ps")
+    slack_line(sta)
 
 
 if __name__ == "__main__":
