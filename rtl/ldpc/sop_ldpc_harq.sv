@@ -42,6 +42,7 @@ module sop_ldpc_harq
 
   // accepted request, waiting for its bank
   logic                                       accept;
+  logic                                       accept_clk;
   logic                                       a_valid_r;
   logic  [       ADDR_W-1:0]                  a_addr_r;
   logic  [REGION_WORD_W-1:0]                  a_word_r;
@@ -53,33 +54,26 @@ module sop_ldpc_harq
   logic                                       issue_late;
   logic                                       first;
 
-  // read data returns, sum with forwarding
+  // read data returns, sum and early write back
   logic                                       c1_valid_r;
+  logic                                       c1_late_r;
   logic  [       ADDR_W-1:0]                  c1_addr_r;
-  logic                                       c1_first;
+  logic  [              1:0]                  c1_bank_r;
   logic  [   HARQ_LANES-1:0]                  c1_mask_r;
   word_t                                      c1_data_r;
   logic                                       c1_last_r;
-  logic                                       c1_late_r;
-  word_t                                      stored;
+  logic                                       c1_first;
+  logic  [              1:0]                  previous_en;
+  word_t                                      previous;
   word_t                                      sum;
 
-  // write back two cycles after the read, or three for a late slot
+  // late write back, one cycle after the sum
   logic                                       c2_valid_r;
   logic  [       ADDR_W-1:0]                  c2_addr_r;
   word_t                                      c2_value_r;
   logic                                       c2_last_r;
-  logic                                       c2_late_r;
-  logic                                       c3_valid_r;
-  logic  [       ADDR_W-1:0]                  c3_addr_r;
-  word_t                                      c3_value_r;
-  logic                                       c3_last_r;
-  logic                                       c2_write;
-  logic                                       write;
-  logic                                       write_bank;
-  logic  [       ADDR_W-1:0]                  write_addr;
-  word_t                                      write_value;
-  logic                                       write_last;
+  logic  [              1:0]                  early_write;
+  logic  [              1:0]                  late_write;
 
   // loader slots on the banks
   logic  [              1:0]                  plan_read;
@@ -95,9 +89,11 @@ module sop_ldpc_harq
   logic                                       zero_done;
 
   // bank ports
+  logic  [              1:0]                  load_now;
   logic  [              1:0]                  busy_now;
-  logic  [              1:0]                  free_early;
-  logic  [              1:0]                  free_late;
+  logic  [              1:0]                  free_next;
+  logic  [              1:0]                  free_after;
+  logic  [              1:0]                  combine_read;
   logic  [              1:0]                  bank_en;
   logic  [              1:0]                  bank_wr;
   logic  [              1:0][BANK_ADDR_W-1:0] bank_addr;
@@ -126,7 +122,7 @@ module sop_ldpc_harq
         new_r          <= i_comb_new;
         last_written_r <= 1'b0;
       end else if (active_r) begin
-        if (write && write_last) begin
+        if ((|early_write && c1_last_r) || (|late_write && c2_last_r)) begin
           last_written_r <= 1'b1;
         end
         if (last_written_r && (!new_r || zero_done)) begin
@@ -146,28 +142,24 @@ module sop_ldpc_harq
 
   assign o_comb_done = done_r;
 
-  // one write back a cycle at most, in request order
-  assign c2_write = c2_valid_r && !c2_late_r;
-  assign write = c2_write || c3_valid_r;
-  assign write_addr = c2_write ? c2_addr_r : c3_addr_r;
-  assign write_value = c2_write ? c2_value_r : c3_value_r;
-  assign write_last = c2_write ? c2_last_r : c3_last_r;
-  assign write_bank = write_addr[0];
-
-  // bank slots now, two cycles ahead and three cycles ahead
+  // bank slots now, next cycle and the cycle after
   assign a_bank = a_addr_r[0];
   assign load_bank = load_addr[0];
   for (genvar bank = 0; bank < 2; bank++) begin : g_slot
-    assign busy_now[bank] = (load_read && load_bank == 1'(bank)) || (write && write_bank == 1'(bank));
-    assign free_early[bank] = !(plan_read[0] && plan_bank[0] == 1'(bank)) && !(c1_valid_r && c1_late_r);
-    assign free_late[bank] = !(plan_read[1] && plan_bank[1] == 1'(bank));
+    assign load_now[bank] = load_read && load_bank == 1'(bank);
+    assign early_write[bank] = c1_valid_r && !c1_late_r && c1_bank_r[bank];
+    assign late_write[bank] = c2_valid_r && c2_addr_r[0] == 1'(bank);
+    assign busy_now[bank] = load_now[bank] || early_write[bank] || late_write[bank];
+    assign free_next[bank] = !(plan_read[0] && plan_bank[0] == 1'(bank));
+    assign free_after[bank] = !(plan_read[1] && plan_bank[1] == 1'(bank));
+    assign combine_read[bank] = issue && a_bank == 1'(bank);
   end
 
-  // the late slot keeps a bank at one request every two cycles whatever the order of the banks,
-  // the early one is taken when the loader holds the late one, and never beside a late write of
-  // the request ahead because the write port takes one word a cycle
-  assign issue = a_valid_r && !busy_now[a_bank] && (free_late[a_bank] || free_early[a_bank]);
-  assign issue_late = free_late[a_bank];
+  // a request writes its bank the cycle after the read, or one cycle later when the loader reads
+  // the bank in between. a later request to the same word can only read after that write, so no
+  // forwarding is needed
+  assign issue = a_valid_r && !busy_now[a_bank] && (free_next[a_bank] || free_after[a_bank]);
+  assign issue_late = !free_next[a_bank];
 
   // the accept register lets the rate recovery run a request ahead of a bank stall
   assign o_req_ready = i_rst_n && active_r && (!a_valid_r || issue);
@@ -183,14 +175,19 @@ module sop_ldpc_harq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      a_addr_r <= ADDR_W'(base_r + REGION_W'(i_req.word));
-      a_word_r <= i_req.word;
-      a_mask_r <= i_req.mask;
-      a_data_r <= i_req.data;
-      a_last_r <= i_req.last;
-    end
+  sop_clock_gate u_accept_gate (
+      .i_clk    (i_clk),
+      .i_en     (accept),
+      .i_test_en(1'b0),
+      .o_clk    (accept_clk)
+  );
+
+  always_ff @(posedge accept_clk) begin
+    a_addr_r <= ADDR_W'(base_r + REGION_W'(i_req.word));
+    a_word_r <= i_req.word;
+    a_mask_r <= i_req.mask;
+    a_data_r <= i_req.data;
+    a_last_r <= i_req.last;
   end
 
   // read data and sum
@@ -198,93 +195,69 @@ module sop_ldpc_harq
     if (!i_rst_n) begin
       c1_valid_r <= 1'b0;
       c2_valid_r <= 1'b0;
-      c3_valid_r <= 1'b0;
     end else begin
       c1_valid_r <= issue;
-      c2_valid_r <= c1_valid_r;
-      c3_valid_r <= c2_valid_r && c2_late_r;
+      c2_valid_r <= c1_valid_r && c1_late_r;
     end
   end
 
+  // the sum stage and the late slot load every cycle, their valid bits say when they count
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      c1_addr_r <= a_addr_r;
-      c1_mask_r <= a_mask_r;
-      c1_data_r <= a_data_r;
-      c1_last_r <= a_last_r;
-      c1_late_r <= issue_late;
-    end
+    c1_late_r  <= issue_late;
+    c1_addr_r  <= a_addr_r;
+    c1_bank_r  <= {a_bank, !a_bank};
+    c1_mask_r  <= a_mask_r;
+    c1_data_r  <= a_data_r;
+    c1_last_r  <= a_last_r;
+    c2_addr_r  <= c1_addr_r;
+    c2_value_r <= sum;
+    c2_last_r  <= c1_last_r;
   end
 
   // for new data the first request to a word sees zeros in place of the stored word
   assign c1_first = new_r && first;
 
-  // an older request still ahead of its write back is newer than what the bank returned
+  assign previous_en = c1_bank_r & {2{!c1_first}};
+
   always_comb begin
-    if (c2_valid_r && c2_addr_r == c1_addr_r) begin
-      stored = c2_value_r;
-    end else if (c3_valid_r && c3_addr_r == c1_addr_r) begin
-      stored = c3_value_r;
-    end else begin
-      stored = bank_rd_data[c1_addr_r[0]];
+    for (int lane = 0; lane < HARQ_LANES; lane++) begin
+      previous[lane] = ({LLR_W{previous_en[0]}} & bank_rd_data[0][lane]) |
+          ({LLR_W{previous_en[1]}} & bank_rd_data[1][lane]);
     end
   end
 
   for (genvar lane = 0; lane < HARQ_LANES; lane++) begin : g_sum
-    logic signed [LLR_W:0] addend;
-    logic signed [LLR_W:0] previous;
     logic signed [LLR_W:0] total;
 
-    assign addend = {c1_data_r[lane][LLR_W-1], c1_data_r[lane]};
-    assign previous = c1_first ? '0 : {stored[lane][LLR_W-1], stored[lane]};
-    assign total = addend + previous;
-
-    always_comb begin
-      if (c1_mask_r[lane]) begin
-        sum[lane] = saturate(total);
-      end else if (c1_first) begin
-        sum[lane] = '0;
-      end else begin
-        sum[lane] = stored[lane];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (c1_valid_r) begin
-      c2_addr_r  <= c1_addr_r;
-      c2_value_r <= sum;
-      c2_last_r  <= c1_last_r;
-      c2_late_r  <= c1_late_r;
-    end
-    if (c2_valid_r) begin
-      c3_addr_r  <= c2_addr_r;
-      c3_value_r <= c2_value_r;
-      c3_last_r  <= c2_last_r;
-    end
+    assign total = {c1_data_r[lane][LLR_W-1], c1_data_r[lane]} +
+        {previous[lane][LLR_W-1], previous[lane]};
+    assign sum[lane] = c1_mask_r[lane] ? saturate(total) : previous[lane];
   end
 
   // bank ports: loader, write back, combine read, zero fill
   for (genvar bank = 0; bank < 2; bank++) begin : g_port
-    assign zero_grant[bank] = zero_valid[bank] && !busy_now[bank] && !(issue && a_bank == 1'(bank));
+    assign zero_grant[bank] = zero_valid[bank] && !busy_now[bank] && !combine_read[bank];
+
+    assign bank_en[bank] = busy_now[bank] || combine_read[bank] || zero_grant[bank];
+    assign bank_wr[bank] = early_write[bank] || late_write[bank] || zero_grant[bank];
 
     always_comb begin
-      bank_en[bank]      = 1'b1;
-      bank_wr[bank]      = 1'b0;
-      bank_addr[bank]    = zero_addr[bank][ADDR_W-1:1];
-      bank_wr_data[bank] = '0;
-      if (load_read && load_bank == 1'(bank)) begin
+      for (int lane = 0; lane < HARQ_LANES; lane++) begin
+        bank_wr_data[bank][lane] = ({LLR_W{early_write[bank]}} & sum[lane]) |
+            ({LLR_W{late_write[bank]}} & c2_value_r[lane]);
+      end
+    end
+
+    always_comb begin
+      bank_addr[bank] = zero_addr[bank][ADDR_W-1:1];
+      if (load_now[bank]) begin
         bank_addr[bank] = load_addr[ADDR_W-1:1];
-      end else if (write && write_bank == 1'(bank)) begin
-        bank_wr[bank]      = 1'b1;
-        bank_addr[bank]    = write_addr[ADDR_W-1:1];
-        bank_wr_data[bank] = write_value;
-      end else if (issue && a_bank == 1'(bank)) begin
+      end else if (early_write[bank]) begin
+        bank_addr[bank] = c1_addr_r[ADDR_W-1:1];
+      end else if (late_write[bank]) begin
+        bank_addr[bank] = c2_addr_r[ADDR_W-1:1];
+      end else if (combine_read[bank]) begin
         bank_addr[bank] = a_addr_r[ADDR_W-1:1];
-      end else if (zero_grant[bank]) begin
-        bank_wr[bank] = 1'b1;
-      end else begin
-        bank_en[bank] = 1'b0;
       end
     end
   end
@@ -356,7 +329,6 @@ module sop_ldpc_harq
   int unsigned a_seq_r;
   int unsigned c1_seq_r;
   int unsigned c2_seq_r;
-  int unsigned c3_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -370,36 +342,25 @@ module sop_ldpc_harq
       if (issue) begin
         c1_seq_r <= a_seq_r;
       end
-      if (c1_valid_r) begin
-        c2_seq_r <= c1_seq_r;
-      end
-      if (c2_valid_r) begin
-        c3_seq_r <= c2_seq_r;
-      end
-      if (write) begin
-        write_count_r <= write_count_r + 1;
-      end
+      c2_seq_r <= c1_seq_r;
+      write_count_r <= write_count_r + 32'(|early_write) + 32'(|late_write);
     end
   end
 
-  // every bank cycle has one owner, and a write back is never pushed out by the loader
+  // every bank cycle has one owner, and a late write is never pushed out by the loader
   for (genvar bank = 0; bank < 2; bank++) begin : g_assert_bank
     a_one_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {
-          load_read && load_bank == 1'(bank),
-          write && write_bank == 1'(bank),
-          issue && a_bank == 1'(bank),
-          zero_grant[bank]
-        }
+        {load_now[bank], early_write[bank], late_write[bank], combine_read[bank], zero_grant[bank]}
     ));
   end
-  a_write_back_slot :
+  a_one_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(late_write));
+  a_late_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |late_write |-> c2_seq_r == write_count_r);
+  a_early_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(load_read && write && load_bank == write_bank) && !(c2_write && c3_valid_r));
-  a_write_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write |-> (c2_write ? c2_seq_r : c3_seq_r) == write_count_r);
+    |early_write |-> c1_seq_r == write_count_r + 32'(|late_write));
   a_req_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_req.word < words_r);
   a_req_hold :

@@ -9,7 +9,7 @@ module sop_ldpc_harq_load
     input logic      i_start,
     input load_cfg_t i_cfg,
 
-    // bank slots, planned three and two cycles ahead of the read
+    // bank slots, planned two cycles and one cycle ahead of the read
     output logic [       1:0]                            o_plan_read,
     output logic [       1:0]                            o_plan_bank,
     output logic                                         o_read,
@@ -90,6 +90,7 @@ module sop_ldpc_harq_load
   logic      [HARQ_LANES-1:0]            used;
   logic      [HARQ_LANES-1:0]            filler;
   logic      [HARQ_LANES-1:0]            in_region;
+  logic      [HARQ_LANES-1:0]            keep;
   logic      [HARQ_LANES-1:0][LLR_W-1:0] data;
 
   logic                                  out_valid_r;
@@ -216,36 +217,34 @@ module sop_ldpc_harq_load
     l3_below_ncb_r <= l2_below_ncb_r;
   end
 
-  // reads three and two cycles ahead
-  assign o_plan_read[1] = l0_valid_r && l0_read;
-  assign o_plan_bank[1] = addr_r[0];
-  assign o_plan_read[0] = l1_valid_r && l1_read_r;
-  assign o_plan_bank[0] = l1_addr_r[0];
+  // reads two cycles and one cycle ahead
+  assign o_plan_read[1] = l1_valid_r && l1_read_r;
+  assign o_plan_bank[1] = l1_addr_r[0];
+  assign o_plan_read[0] = lc_valid_r && lc_read_r;
+  assign o_plan_bank[0] = lc_addr_r[0];
   assign o_read = l2_valid_r && l2_read_r;
   assign o_read_addr = l2_addr_r;
 
   // fillers go first, then the punctured columns and positions past NCB
-  assign data = i_bank_data[l3_bank_r];
-  assign used = thermometer(l3_below_z_r);
-  assign filler = thermometer(l3_below_k_r) & ~thermometer(l3_below_kp_r);
-  assign in_region = thermometer(l3_below_ncb_r);
+  always_comb begin
+    for (int lane = 0; lane < HARQ_LANES; lane++) begin
+      data[lane] = ({LLR_W{!l3_bank_r}} & i_bank_data[0][lane]) | ({LLR_W{l3_bank_r}} & i_bank_data[1][lane]);
+    end
+  end
 
+  assign used = thermometer(l3_below_z_r);
+  assign filler = used & thermometer(l3_below_k_r) & ~thermometer(l3_below_kp_r);
+  assign in_region = thermometer(l3_below_ncb_r);
+  assign keep = used & ~filler & in_region & {HARQ_LANES{!l3_punctured_r}};
+
+  // the output loads every cycle, the core takes it only while it is valid
   always_ff @(posedge i_clk) begin
-    if (l3_valid_r) begin
-      out_last_r  <= l3_last_r;
-      out_r.col   <= l3_col_r;
-      out_r.group <= l3_group_r;
-      for (int lane = 0; lane < HARQ_LANES; lane++) begin
-        if (!used[lane]) begin
-          out_r.data[lane] <= '0;
-        end else if (filler[lane]) begin
-          out_r.data[lane] <= APP_W'(APP_MAX);
-        end else if (l3_punctured_r || !in_region[lane]) begin
-          out_r.data[lane] <= '0;
-        end else begin
-          out_r.data[lane] <= {{(APP_W - LLR_W) {data[lane][LLR_W-1]}}, data[lane]};
-        end
-      end
+    out_last_r  <= l3_last_r;
+    out_r.col   <= l3_col_r;
+    out_r.group <= l3_group_r;
+    for (int lane = 0; lane < HARQ_LANES; lane++) begin
+      out_r.data[lane] <= ({APP_W{keep[lane]}} & {{(APP_W - LLR_W) {data[lane][LLR_W-1]}}, data[lane]}) |
+          ({APP_W{filler[lane]}} & APP_W'(APP_MAX));
     end
   end
 
@@ -277,8 +276,8 @@ module sop_ldpc_harq_load
     i_start |-> i_cfg.words != '0 && i_cfg.cols != '0 && i_cfg.cols <= COL_W'(COLS));
   a_plan_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_plan_read[1] |=> ##2 o_read && o_read_addr[0] == $past(
-      o_plan_bank[1], 3
+    o_plan_read[1] |=> o_plan_read[0] ##1 o_read && o_read_addr[0] == $past(
+      o_plan_bank[1], 2
   ));
 `endif
 

@@ -27,71 +27,75 @@ module sop_ldpc_ratercv_request
 
   localparam int RUN_W = 6;
   localparam int RUN_MAX = 32;
+  localparam int ROTATE_STAGES = 4;
 
   // circular-buffer position of the next e-index of every row
-  cbpos_t    [       QM_MAX-1:0]            cursor_pos_r;
-  logic      [       QM_MAX-1:0][NCB_W-1:0] cursor_r;
+  cbpos_t    [       QM_MAX-1:0]                            cursor_pos_r;
+  logic      [       QM_MAX-1:0][     NCB_W-1:0]            cursor_r;
 
   // per-job constants
-  logic      [          Z_W-1:0]            z_r;
-  logic      [      GROUP_W-1:0]            words_r;
-  logic      [        NCB_W-1:0]            ncb_r;
-  logic      [        NCB_W-1:0]            fill_start_r;
-  logic      [        NCB_W-1:0]            fill_end_r;
-  cbpos_t                                   fill_end_pos_r;
-  logic      [          Z_W-1:0]            fill_end_rem_col_r;
-  logic      [        NCB_W-1:0]            fill_end_rem_ncb_r;
-  logic                                     wrap_to_fill_end_r;
-  logic                                     fill_valid_r;
-  logic                                     setup_r;
+  logic      [          Z_W-1:0]                            z_r;
+  logic      [      GROUP_W-1:0]                            words_r;
+  logic      [        NCB_W-1:0]                            ncb_r;
+  logic      [        NCB_W-1:0]                            fill_start_r;
+  logic      [        NCB_W-1:0]                            fill_end_r;
+  cbpos_t                                                   fill_end_pos_r;
+  logic      [          Z_W-1:0]                            fill_end_rem_col_r;
+  logic      [        NCB_W-1:0]                            fill_end_rem_ncb_r;
+  logic                                                     wrap_to_fill_end_r;
+  logic                                                     fill_valid_r;
+  logic                                                     setup_r;
 
   // run being cut
-  logic                                     busy_r;
-  logic      [              2:0]            row_r;
-  logic                                     last_run_r;
-  logic      [        NCB_W-1:0]            pos_r;
-  logic      [        COL_W-1:0]            col_r;
-  logic      [       LANE_W-1:0]            lane_r;
-  logic      [          Z_W-1:0]            rem_col_r;
-  logic      [        NCB_W-1:0]            rem_fill_r;
-  logic      [        NCB_W-1:0]            rem_ncb_r;
-  logic                                     fill_ahead_r;
-  logic      [        RUN_W-1:0]            left_r;
-  logic      [        RUN_W-1:0]            offset_r;
+  logic                                                     busy_r;
+  logic      [              2:0]                            row_r;
+  logic                                                     last_run_r;
+  logic      [        NCB_W-1:0]                            pos_r;
+  logic      [        COL_W-1:0]                            col_r;
+  logic      [       LANE_W-1:0]                            lane_r;
+  logic      [          Z_W-1:0]                            rem_col_r;
+  logic      [        NCB_W-1:0]                            rem_fill_r;
+  logic      [        NCB_W-1:0]                            rem_ncb_r;
+  logic                                                     fill_ahead_r;
+  logic      [        RUN_W-1:0]                            left_r;
+  logic      [        RUN_W-1:0]                            offset_r;
 
   // segment of the run inside one HARQ word
-  logic      [        RUN_W-1:0]            len_word;
-  logic      [        RUN_W-1:0]            len_col;
-  logic      [        RUN_W-1:0]            len_fill;
-  logic      [        RUN_W-1:0]            len_ncb;
-  logic      [        RUN_W-1:0]            len;
-  logic                                     hit_ncb;
-  logic                                     hit_fill;
-  logic                                     hit_col;
-  logic                                     emit;
-  logic                                     finish;
-  logic                                     out_free;
+  logic      [        RUN_W-1:0]                            len_word;
+  logic      [        RUN_W-1:0]                            len_col;
+  logic      [        RUN_W-1:0]                            len_fill;
+  logic      [        RUN_W-1:0]                            len_ncb;
+  logic      [        RUN_W-1:0]                            len;
+  logic                                                     hit_ncb;
+  logic                                                     hit_fill;
+  logic                                                     hit_col;
+  logic                                                     emit;
+  logic                                                     finish;
+  logic                                                     out_free;
 
-  logic      [        NCB_W-1:0]            pos_nxt;
-  logic      [        COL_W-1:0]            col_nxt;
-  logic      [       LANE_W-1:0]            lane_nxt;
-  logic      [          Z_W-1:0]            rem_col_nxt;
-  logic      [        NCB_W-1:0]            rem_fill_nxt;
-  logic      [        NCB_W-1:0]            rem_ncb_nxt;
-  logic                                     fill_ahead_nxt;
+  logic      [        NCB_W-1:0]                            pos_nxt;
+  logic      [        COL_W-1:0]                            col_nxt;
+  logic      [       LANE_W-1:0]                            lane_nxt;
+  logic      [          Z_W-1:0]                            rem_col_nxt;
+  logic      [        NCB_W-1:0]                            rem_fill_nxt;
+  logic      [        NCB_W-1:0]                            rem_ncb_nxt;
+  logic                                                     fill_ahead_nxt;
 
   // next run, loaded from its row's cursor
-  logic      [        NCB_W-1:0]            load_pos;
-  cbpos_t                                   load_cbpos;
+  logic      [        NCB_W-1:0]                            load_pos;
+  cbpos_t                                                   load_cbpos;
 
-  logic      [              4:0]            start_lane;
-  logic      [              4:0]            rotation;
-  logic      [   HARQ_LANES-1:0]            mask;
-  logic      [   HARQ_LANES-1:0][LLR_W-1:0] rotated;
-  logic      [REGION_WORD_W-1:0]            word;
+  logic      [              4:0]                            start_lane;
+  logic      [              4:0]                            rotation;
+  logic      [   HARQ_LANES-1:0]                            mask;
+  logic      [   HARQ_LANES-1:0][     LLR_W-1:0]            rotated;
+  logic      [ROTATE_STAGES-1:0][           2:0]            select;
+  logic      [  ROTATE_STAGES:0][HARQ_LANES-1:0][LLR_W-1:0] stage;
+  logic                                                     req_clk;
+  logic      [REGION_WORD_W-1:0]                            word;
 
-  logic                                     req_valid_r;
-  harq_req_t                                req_r;
+  logic                                                     req_valid_r;
+  harq_req_t                                                req_r;
 
   function automatic logic [RUN_W-1:0] cap(input logic [NCB_W-1:0] value);
     return (value > NCB_W'(RUN_MAX)) ? RUN_W'(RUN_MAX) : value[RUN_W-1:0];
@@ -234,9 +238,23 @@ module sop_ldpc_ratercv_request
   assign mask = ({HARQ_LANES{1'b1}} << start_lane) & ~({HARQ_LANES{1'b1}} << (RUN_W'(start_lane) + len));
   assign word = REGION_WORD_W'(col_r * words_r) + REGION_WORD_W'(lane_r[LANE_W-1:5]);
 
-  for (genvar lane = 0; lane < HARQ_LANES; lane++) begin : g_rotate
-    assign rotated[lane] = i_run_data[5'(lane)+rotation];
+  // rotate in steps of 0, 1 or 2 times 1, 3, 9 and 27 lanes, because a three-way and-or select
+  // maps to one cell a bit where a binary stage needs a 2:1 multiplexer of about two
+  always_comb begin
+    for (int digit = 0; digit < ROTATE_STAGES; digit++) begin
+      select[digit] = 3'b001 << ((rotation / 5'(3 ** digit)) % 5'd3);
+    end
   end
+
+  assign stage[0] = i_run_data;
+  for (genvar digit = 0; digit < ROTATE_STAGES; digit++) begin : g_rotate
+    for (genvar lane = 0; lane < HARQ_LANES; lane++) begin : g_lane
+      assign stage[digit+1][lane] = ({LLR_W{select[digit][0]}} & stage[digit][lane])
+          | ({LLR_W{select[digit][1]}} & stage[digit][(lane+3**digit)%HARQ_LANES])
+          | ({LLR_W{select[digit][2]}} & stage[digit][(lane+2*3**digit)%HARQ_LANES]);
+    end
+  end
+  assign rotated = stage[ROTATE_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -246,13 +264,18 @@ module sop_ldpc_ratercv_request
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (emit) begin
-      req_r.last <= last_run_r && finish;
-      req_r.word <= word;
-      req_r.mask <= mask;
-      req_r.data <= rotated;
-    end
+  sop_clock_gate u_req_gate (
+      .i_clk    (i_clk),
+      .i_en     (emit),
+      .i_test_en(1'b0),
+      .o_clk    (req_clk)
+  );
+
+  always_ff @(posedge req_clk) begin
+    req_r.last <= last_run_r && finish;
+    req_r.word <= word;
+    req_r.mask <= mask;
+    req_r.data <= rotated;
   end
 
   assign o_req_valid = req_valid_r;

@@ -55,6 +55,7 @@ module sop_ldpc_ratercv_transpose
   logic                                                      hold_final_r;
   logic       [              2:0]                            hold_row_r;
   logic       [      BLOCK_W+1:0]                            hold_group_r;
+  logic                                                      hold_clk;
   logic       [ STAGE_VALUES-1:0][     LLR_W-1:0]            hold_r;
   logic       [GROUP_SYMBOLS-1:0][     LLR_W-1:0]            gathered;
   logic                                                      hold_parity;
@@ -131,10 +132,25 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (beat_take) begin
-      stage_r[stage_slot] <= i_beat;
+  // every staging slot, the hold copy and every quarter of a run buffer has its own clock gate
+  // because an enable costs a multiplexer a bit
+  for (genvar slot = 0; slot < QM_MAX; slot++) begin : g_stage
+    logic slot_clk;
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (beat_take && stage_slot == 3'(slot)),
+        .i_test_en(1'b0),
+        .o_clk    (slot_clk)
+    );
+
+    logic [BEAT_LANES-1:0][LLR_W-1:0] slot_r;
+
+    always_ff @(posedge slot_clk) begin
+      slot_r <= i_beat;
     end
+
+    assign stage_r[slot] = slot_r;
   end
 
   // hold and write rows
@@ -177,10 +193,15 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (stage_move) begin
-      hold_r <= stage_r;
-    end
+  sop_clock_gate u_hold_gate (
+      .i_clk    (i_clk),
+      .i_en     (stage_move),
+      .i_test_en(1'b0),
+      .o_clk    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_r <= stage_r;
   end
 
   // a block is readable once its last group is written
@@ -289,14 +310,32 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (land_valid_r) begin
-      run_r[land_buffer_r][8*land_q_r+:8] <= ram_rd_data;
-      if (land_done_r) begin
-        run_row_r[land_buffer_r]  <= land_row_r;
-        run_len_r[land_buffer_r]  <= land_len_r;
-        run_last_r[land_buffer_r] <= land_last_r;
+  for (genvar index = 0; index < 2; index++) begin : g_run
+    for (genvar quarter = 0; quarter < 4; quarter++) begin : g_quarter
+      logic quarter_clk;
+
+      sop_clock_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (land_valid_r && land_buffer_r == 1'(index) && land_q_r == 2'(quarter)),
+          .i_test_en(1'b0),
+          .o_clk    (quarter_clk)
+      );
+
+      logic [WORD_W-1:0] quarter_r;
+
+      always_ff @(posedge quarter_clk) begin
+        quarter_r <= ram_rd_data;
       end
+
+      assign run_r[index][8*quarter+:8] = quarter_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (land_valid_r && land_done_r) begin
+      run_row_r[land_buffer_r]  <= land_row_r;
+      run_len_r[land_buffer_r]  <= land_len_r;
+      run_last_r[land_buffer_r] <= land_last_r;
     end
   end
 
@@ -304,7 +343,7 @@ module sop_ldpc_ratercv_transpose
   assign o_run_row   = run_row_r[head_r];
   assign o_run_len   = run_len_r[head_r];
   assign o_run_last  = run_last_r[head_r];
-  assign o_run_data  = run_r[used_r];
+  assign o_run_data  = ({HARQ_WORD_W{!used_r}} & run_r[0]) | ({HARQ_WORD_W{used_r}} & run_r[1]);
 
   sop_ram_1r1w #(
       .DEPTH(RAM_DEPTH),

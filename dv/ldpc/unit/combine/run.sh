@@ -14,7 +14,7 @@ python3 dv/ldpc/unit/combine/gen_vectors.py "$build/vectors.txt" --seed "${SEED:
 # the C++ compile takes most of the run, -O1 halves it
 verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 -CFLAGS -O1 --top-module tb_combine \
   -Mdir "$build/obj" -o tb_combine \
-  rtl/ldpc/sop_ldpc_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_ram_1rw.sv \
+  rtl/ldpc/sop_ldpc_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_ram_1rw.sv rtl/sop_clock_gate.sv \
   rtl/ldpc/sop_ldpc_ratercv_transpose.sv rtl/ldpc/sop_ldpc_ratercv_request.sv rtl/ldpc/sop_ldpc_ratercv.sv \
   rtl/ldpc/sop_ldpc_harq_touch.sv rtl/ldpc/sop_ldpc_harq_load.sv rtl/ldpc/sop_ldpc_harq.sv \
   dv/ldpc/unit/combine/tb_combine.sv >"$build/build.log" 2>&1 || {
