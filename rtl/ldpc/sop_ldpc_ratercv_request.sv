@@ -30,8 +30,8 @@ module sop_ldpc_ratercv_request
   localparam int ROTATE_STAGES = 4;
 
   // circular-buffer position of the next e-index of every row
-  cbpos_t    [       QM_MAX-1:0]                            cursor_pos_r;
-  logic      [       QM_MAX-1:0][     NCB_W-1:0]            cursor_r;
+  cbpos_t    [       QM_MAX-1:0]                            cursor_pos;
+  logic      [       QM_MAX-1:0][     NCB_W-1:0]            cursor;
 
   // per-job constants
   logic      [          Z_W-1:0]                            z_r;
@@ -40,8 +40,6 @@ module sop_ldpc_ratercv_request
   logic      [        NCB_W-1:0]                            fill_start_r;
   logic      [        NCB_W-1:0]                            fill_end_r;
   cbpos_t                                                   fill_end_pos_r;
-  logic      [          Z_W-1:0]                            fill_end_rem_col_r;
-  logic      [        NCB_W-1:0]                            fill_end_rem_ncb_r;
   logic                                                     wrap_to_fill_end_r;
   logic                                                     fill_valid_r;
   logic                                                     setup_r;
@@ -53,10 +51,10 @@ module sop_ldpc_ratercv_request
   logic      [        NCB_W-1:0]                            pos_r;
   logic      [        COL_W-1:0]                            col_r;
   logic      [       LANE_W-1:0]                            lane_r;
-  logic      [          Z_W-1:0]                            rem_col_r;
-  logic      [        NCB_W-1:0]                            rem_fill_r;
-  logic      [        NCB_W-1:0]                            rem_ncb_r;
-  logic                                                     fill_ahead_r;
+  logic      [          Z_W-1:0]                            rem_col;
+  logic      [        NCB_W-1:0]                            rem_fill;
+  logic      [        NCB_W-1:0]                            rem_ncb;
+  logic                                                     fill_ahead;
   logic      [        RUN_W-1:0]                            left_r;
   logic      [        RUN_W-1:0]                            offset_r;
 
@@ -76,10 +74,6 @@ module sop_ldpc_ratercv_request
   logic      [        NCB_W-1:0]                            pos_nxt;
   logic      [        COL_W-1:0]                            col_nxt;
   logic      [       LANE_W-1:0]                            lane_nxt;
-  logic      [          Z_W-1:0]                            rem_col_nxt;
-  logic      [        NCB_W-1:0]                            rem_fill_nxt;
-  logic      [        NCB_W-1:0]                            rem_ncb_nxt;
-  logic                                                     fill_ahead_nxt;
 
   // next run, loaded from its row's cursor
   logic      [        NCB_W-1:0]                            load_pos;
@@ -92,6 +86,7 @@ module sop_ldpc_ratercv_request
   logic      [ROTATE_STAGES-1:0][           2:0]            select;
   logic      [  ROTATE_STAGES:0][HARQ_LANES-1:0][LLR_W-1:0] stage;
   logic                                                     req_clk;
+  logic                                                     job_clk;
   logic      [REGION_WORD_W-1:0]                            word;
 
   logic                                                     req_valid_r;
@@ -113,33 +108,45 @@ module sop_ldpc_ratercv_request
     end
   end
 
+  sop_clock_gate u_job_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_start),
+      .i_test_en(1'b0),
+      .o_clk    (job_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    z_r            <= i_job.z;
+    words_r        <= i_job.words;
+    ncb_r          <= i_job.ncb;
+    fill_start_r   <= i_job.fill_start;
+    fill_end_r     <= i_job.fill_end;
+    fill_end_pos_r <= i_job.fill_end_pos;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      z_r            <= i_job.z;
-      words_r        <= i_job.words;
-      ncb_r          <= i_job.ncb;
-      fill_start_r   <= i_job.fill_start;
-      fill_end_r     <= i_job.fill_end;
-      fill_end_pos_r <= i_job.fill_end_pos;
-    end
     if (setup_r) begin
-      fill_end_rem_col_r <= z_r - fill_end_pos_r.lane;
-      fill_end_rem_ncb_r <= ncb_r - fill_end_r;
       wrap_to_fill_end_r <= fill_start_r == '0;
       fill_valid_r       <= fill_start_r != fill_end_r;
     end
   end
 
+  // distances to the column end, the fillers and NCB follow from the position
+  assign rem_col = z_r - lane_r;
+  assign rem_fill = fill_start_r - pos_r;
+  assign rem_ncb = ncb_r - pos_r;
+  assign fill_ahead = fill_valid_r && pos_r < fill_start_r;
+
   // segment length
   assign len_word = RUN_W'(RUN_MAX) - RUN_W'(lane_r[4:0]);
-  assign len_col = cap(NCB_W'(rem_col_r));
-  assign len_fill = fill_ahead_r ? cap(rem_fill_r) : RUN_W'(RUN_MAX);
-  assign len_ncb = cap(rem_ncb_r);
+  assign len_col = cap(NCB_W'(rem_col));
+  assign len_fill = fill_ahead ? cap(rem_fill) : RUN_W'(RUN_MAX);
+  assign len_ncb = cap(rem_ncb);
   assign len = min2(min2(left_r, len_word), min2(min2(len_col, len_fill), len_ncb));
 
-  assign hit_ncb = rem_ncb_r == NCB_W'(len);
-  assign hit_fill = fill_ahead_r && rem_fill_r == NCB_W'(len);
-  assign hit_col = rem_col_r == Z_W'(len);
+  assign hit_ncb = rem_ncb == NCB_W'(len);
+  assign hit_fill = fill_ahead && rem_fill == NCB_W'(len);
+  assign hit_col = rem_col == Z_W'(len);
 
   assign out_free = !req_valid_r || i_req_ready;
   assign emit = busy_r && out_free;
@@ -149,38 +156,25 @@ module sop_ldpc_ratercv_request
 
   // wrap at NCB goes before the filler skip, and both before the column step
   always_comb begin
-    pos_nxt        = pos_r + NCB_W'(len);
-    col_nxt        = col_r;
-    lane_nxt       = lane_r + LANE_W'(len);
-    rem_col_nxt    = rem_col_r - Z_W'(len);
-    rem_fill_nxt   = rem_fill_r - NCB_W'(len);
-    rem_ncb_nxt    = rem_ncb_r - NCB_W'(len);
-    fill_ahead_nxt = fill_ahead_r;
+    pos_nxt  = pos_r + NCB_W'(len);
+    col_nxt  = col_r;
+    lane_nxt = lane_r + LANE_W'(len);
     if ((hit_ncb && wrap_to_fill_end_r) || (!hit_ncb && hit_fill)) begin
-      pos_nxt        = fill_end_r;
-      col_nxt        = fill_end_pos_r.col;
-      lane_nxt       = fill_end_pos_r.lane;
-      rem_col_nxt    = fill_end_rem_col_r;
-      rem_fill_nxt   = '0;
-      rem_ncb_nxt    = fill_end_rem_ncb_r;
-      fill_ahead_nxt = 1'b0;
+      pos_nxt  = fill_end_r;
+      col_nxt  = fill_end_pos_r.col;
+      lane_nxt = fill_end_pos_r.lane;
     end else if (hit_ncb) begin
-      pos_nxt        = '0;
-      col_nxt        = '0;
-      lane_nxt       = '0;
-      rem_col_nxt    = z_r;
-      rem_fill_nxt   = fill_start_r;
-      rem_ncb_nxt    = ncb_r;
-      fill_ahead_nxt = fill_valid_r;
+      pos_nxt  = '0;
+      col_nxt  = '0;
+      lane_nxt = '0;
     end else if (hit_col) begin
-      col_nxt     = col_r + 1'b1;
-      lane_nxt    = '0;
-      rem_col_nxt = z_r;
+      col_nxt  = col_r + 1'b1;
+      lane_nxt = '0;
     end
   end
 
-  assign load_pos   = cursor_r[i_run_row];
-  assign load_cbpos = cursor_pos_r[i_run_row];
+  assign load_pos   = cursor[i_run_row];
+  assign load_cbpos = cursor_pos[i_run_row];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -194,42 +188,48 @@ module sop_ldpc_ratercv_request
 
   always_ff @(posedge i_clk) begin
     if (o_run_take) begin
-      row_r        <= i_run_row;
-      last_run_r   <= i_run_last;
-      pos_r        <= load_pos;
-      col_r        <= load_cbpos.col;
-      lane_r       <= load_cbpos.lane;
-      rem_col_r    <= z_r - load_cbpos.lane;
-      rem_fill_r   <= fill_start_r - load_pos;
-      rem_ncb_r    <= ncb_r - load_pos;
-      fill_ahead_r <= fill_valid_r && load_pos < fill_start_r;
-      left_r       <= i_run_len;
-      offset_r     <= '0;
+      row_r      <= i_run_row;
+      last_run_r <= i_run_last;
+      pos_r      <= load_pos;
+      col_r      <= load_cbpos.col;
+      lane_r     <= load_cbpos.lane;
+      left_r     <= i_run_len;
+      offset_r   <= '0;
     end else if (emit) begin
-      pos_r        <= pos_nxt;
-      col_r        <= col_nxt;
-      lane_r       <= lane_nxt;
-      rem_col_r    <= rem_col_nxt;
-      rem_fill_r   <= rem_fill_nxt;
-      rem_ncb_r    <= rem_ncb_nxt;
-      fill_ahead_r <= fill_ahead_nxt;
-      left_r       <= left_r - len;
-      offset_r     <= offset_r + len;
+      pos_r    <= pos_nxt;
+      col_r    <= col_nxt;
+      lane_r   <= lane_nxt;
+      left_r   <= left_r - len;
+      offset_r <= offset_r + len;
     end
   end
 
   // row cursors, written back when a run ends
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      for (int row = 0; row < QM_MAX; row++) begin
-        cursor_r[row]     <= i_job.row_start[row];
-        cursor_pos_r[row] <= i_job.row_start_pos[row];
+  for (genvar row = 0; row < QM_MAX; row++) begin : g_cursor
+    logic row_clk;
+    logic [NCB_W-1:0] row_pos_r;
+    cbpos_t row_cbpos_r;
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (i_start || (finish && row_r == 3'(row))),
+        .i_test_en(1'b0),
+        .o_clk    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (i_start) begin
+        row_pos_r   <= i_job.row_start[row];
+        row_cbpos_r <= i_job.row_start_pos[row];
+      end else begin
+        row_pos_r        <= pos_nxt;
+        row_cbpos_r.col  <= col_nxt;
+        row_cbpos_r.lane <= lane_nxt;
       end
-    end else if (finish) begin
-      cursor_r[row_r]          <= pos_nxt;
-      cursor_pos_r[row_r].col  <= col_nxt;
-      cursor_pos_r[row_r].lane <= lane_nxt;
     end
+
+    assign cursor[row]     = row_pos_r;
+    assign cursor_pos[row] = row_cbpos_r;
   end
 
   // lane k of the word takes value k - start + offset of the run

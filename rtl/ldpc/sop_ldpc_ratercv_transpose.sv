@@ -159,14 +159,15 @@ module sop_ldpc_ratercv_transpose
   assign hold_row_last = {1'b0, hold_row_r} == i_qm - 1'b1;
   assign hold_done = hold_write && hold_row_last;
 
-  // value s of row r sits at offset s*QM + r of the group
+  // value s of row r sits at offset s*QM + r of the group. the hold copy moves down one value
+  // a row, so row r is always taken from offsets s*QM
   for (genvar symbol = 0; symbol < GROUP_SYMBOLS; symbol++) begin : g_gather
     always_comb begin
       case (i_qm)
-        QM_W'(2): gathered[symbol] = hold_r[2*symbol+int'(hold_row_r[0])];
-        QM_W'(4): gathered[symbol] = hold_r[4*symbol+int'(hold_row_r[1:0])];
-        QM_W'(6): gathered[symbol] = hold_r[6*symbol+int'(hold_row_r)];
-        default:  gathered[symbol] = hold_r[8*symbol+int'(hold_row_r)];
+        QM_W'(2): gathered[symbol] = hold_r[2*symbol];
+        QM_W'(4): gathered[symbol] = hold_r[4*symbol];
+        QM_W'(6): gathered[symbol] = hold_r[6*symbol];
+        default:  gathered[symbol] = hold_r[8*symbol];
       endcase
     end
   end
@@ -195,13 +196,17 @@ module sop_ldpc_ratercv_transpose
 
   sop_clock_gate u_hold_gate (
       .i_clk    (i_clk),
-      .i_en     (stage_move),
+      .i_en     (stage_move || hold_write),
       .i_test_en(1'b0),
       .o_clk    (hold_clk)
   );
 
   always_ff @(posedge hold_clk) begin
-    hold_r <= stage_r;
+    if (stage_move) begin
+      hold_r <= stage_r;
+    end else begin
+      hold_r <= {LLR_W'(0), hold_r[STAGE_VALUES-1:1]};
+    end
   end
 
   // a block is readable once its last group is written
