@@ -25,8 +25,8 @@ Unit                 Contents
                      result order and formatter, interrupt, counters
 ``sop_ldpc_ratercv`` LLR stream port, transposition buffer, row runs in
                      circular-buffer order, HARQ word requests
-``sop_ldpc_harq``    HARQ buffer banks, read-modify-write combining with
-                     forwarding, first-touch bits, zero fill, loader
+``sop_ldpc_harq``    HARQ buffer banks, read-modify-write combining,
+                     first-touch bits, zero fill, loader
 ``sop_ldpc_graph``   base-graph ROM, shift value modulo Z, edge sequence
 ``sop_ldpc_shift``   cyclic shift of Z values within LANES lanes
 ``sop_ldpc_lanes``   LANES check-node lanes, V2C FIFO, C2V record memory,
@@ -73,27 +73,34 @@ Rate recovery and the HARQ buffer
 ---------------------------------
 
 ``sop_ldpc_ratercv`` collects blocks of 32 symbols in a double-buffered
-transposition buffer and emits, per block, the run of row 0, then row 1 and
-so on. A run covers up to 32 consecutive e-indices, so up to 32 consecutive
-circular-buffer positions that skip the filler range and wrap at NCB. Each run
-is cut into requests of one HARQ word each, with a lane mask and the values
-rotated onto their word lanes. The request carries the region-relative word
-index, and the HARQ unit adds the region base.
+transposition buffer and emits, per block, the run of row 0, then row 1 and so
+on. A group of QM beats is staged as it arrives and copied to a hold register,
+from which one row of 8 values is written into the buffer each cycle. The hold
+register shifts down by one value after each row, so every row is taken from
+the offsets that are multiples of QM. A run covers up to 32 consecutive
+e-indices, so up to 32 consecutive circular-buffer positions that skip the
+filler range and wrap at NCB. Each run is cut into requests of one HARQ word
+each, with a lane mask and the values rotated onto their word lanes by four
+stages that move 0, 1 or 2 times 1, 3, 9 and 27 lanes. The request carries the
+region-relative word index, and the HARQ unit adds the region base.
 
 ``sop_ldpc_harq`` holds the buffer in two banks of single-port macros,
-interleaved by word address (bank = address bit 0). A request is read,
-added with saturation to [−31, 31] and written back. A request that meets its
-word still in the pipeline takes the newer value by forwarding, so the
-additions happen exactly in request order. For new data a first-touch bit per
-region word (at most 792), held in a register-file macro, makes the first
-request to a word add its lanes to zeros, through the same saturating adders,
-and write zeros in the other lanes. Zero fill starts with the combine and
-writes, in bank cycles that neither the loader nor combining uses, the words
-whose bit is still clear. A word that zero fill reaches before its first
-request ends the same, because the first request writes zeros in its other
-lanes. The combine is done when the last request is written and zero fill has
-passed every word of the region. The loader has priority over combining, which has priority over
-zero fill.
+interleaved by word address (bank = address bit 0). A request is held in an
+accept register until its bank is free, then read, added with saturation to
+[−31, 31] and written back. The write-back normally takes the cycle after the
+read, directly from the adders. When the loader reads that bank in that cycle,
+the sum is held for one cycle and written in the next, and a request is issued
+only if one of the two cycles is free. A later request to the same word can
+only be read after the write, so the additions happen exactly in request order
+without forwarding. For new data a first-touch bit per region word (at most
+792), held in a register-file macro, makes the first request to a word add its
+lanes to zeros, through the same saturating adders, and write zeros in the
+other lanes. Zero fill starts with the combine and writes, in bank cycles that
+neither the loader nor combining uses, the words whose bit is still clear. A
+word that zero fill reaches before its first request ends the same, because
+the first request writes zeros in its other lanes. The combine is done when
+the last request is written and zero fill has passed every word of the region.
+The loader has priority over combining, which has priority over zero fill.
 
 Decode pipeline
 ---------------
@@ -217,9 +224,10 @@ Unit                 Budget   Alone     In block  Largest items
                               lane                FIFO and edge-sign read selects
 ``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
                                                   6,198 flops
-``sop_ldpc_ratercv`` 3,000    13,360    13,038    768 staging flops, run rotator
-``sop_ldpc_harq``    3,000    13,081    12,962    four 192-bit pipeline stages,
-                                                  forwarding, loader
+``sop_ldpc_ratercv`` 3,000    8,041     13,038    1,152 staging and run flops,
+                                                  cursors, run rotator
+``sop_ldpc_harq``    3,000    10,156    12,962    three 192-bit pipeline stages,
+                                                  loader, bank row selects (892)
 ``sop_ldpc_graph``   5,000    8,638     8,788     shift-value ROM of 36,936 bits
 ``sop_ldpc_core``    4,000    8,477     8,457     APP write-port select (3,072),
                                                   readout and loader registers
@@ -228,6 +236,11 @@ Unit                 Budget   Alone     In block  Largest items
 ``sop_ldpc_top``     0        ---       970       wiring buffers
 total                160,000            247,128   173 macros
 ==================== ======== ========= ========= =====================================
+
+The Alone figures of ``sop_ldpc_ratercv`` and ``sop_ldpc_harq`` were taken
+from each unit synthesized alone after their wide registers were put behind
+clock gates and the HARQ forwarding was removed. Their In block figures are
+from the block synthesis before that change.
 
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
@@ -244,9 +257,10 @@ Timing
 The whole block meets 3,125 ps at the slow corner before layout with +391 ps
 (``make synth BLOCK=ldpc``), and so does every unit synthesized alone with the
 project's SDC, which cuts the pins between units at 1,500 ps. The
-smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
-compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
-network has +1,544 ps, the core +798 ps, the host +828 ps.
+smallest margin is the lanes' V cycle (APP in, V2C add, magnitude, scale and
+compare, +436 ps at 32 lanes). The core has +798 ps, the host +828 ps, the
+HARQ unit +970 ps (read data through the adders into the bank write data),
+the rate recovery +1,037 ps and the shift network +1,544 ps.
 
 Storage map
 -----------
