@@ -55,6 +55,7 @@ module sop_ldpc_ratercv_transpose
   logic                                                      hold_final_r;
   logic       [              2:0]                            hold_row_r;
   logic       [      BLOCK_W+1:0]                            hold_group_r;
+  logic                                                      hold_clk;
   logic       [ STAGE_VALUES-1:0][     LLR_W-1:0]            hold_r;
   logic       [GROUP_SYMBOLS-1:0][     LLR_W-1:0]            gathered;
   logic                                                      hold_parity;
@@ -131,10 +132,25 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (beat_take) begin
-      stage_r[stage_slot] <= i_beat;
+  // every staging slot, the hold copy and every quarter of a run buffer has its own clock gate
+  // because an enable costs a multiplexer a bit
+  for (genvar slot = 0; slot < QM_MAX; slot++) begin : g_stage
+    logic slot_clk;
+
+    sop_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (beat_take && stage_slot == 3'(slot)),
+        .i_test_en(1'b0),
+        .o_clk    (slot_clk)
+    );
+
+    logic [BEAT_LANES-1:0][LLR_W-1:0] slot_r;
+
+    always_ff @(posedge slot_clk) begin
+      slot_r <= i_beat;
     end
+
+    assign stage_r[slot] = slot_r;
   end
 
   // hold and write rows
@@ -143,14 +159,15 @@ module sop_ldpc_ratercv_transpose
   assign hold_row_last = {1'b0, hold_row_r} == i_qm - 1'b1;
   assign hold_done = hold_write && hold_row_last;
 
-  // value s of row r sits at offset s*QM + r of the group
+  // value s of row r sits at offset s*QM + r of the group. the hold copy moves down one value
+  // a row, so row r is always taken from offsets s*QM
   for (genvar symbol = 0; symbol < GROUP_SYMBOLS; symbol++) begin : g_gather
     always_comb begin
       case (i_qm)
-        QM_W'(2): gathered[symbol] = hold_r[2*symbol+int'(hold_row_r[0])];
-        QM_W'(4): gathered[symbol] = hold_r[4*symbol+int'(hold_row_r[1:0])];
-        QM_W'(6): gathered[symbol] = hold_r[6*symbol+int'(hold_row_r)];
-        default:  gathered[symbol] = hold_r[8*symbol+int'(hold_row_r)];
+        QM_W'(2): gathered[symbol] = hold_r[2*symbol];
+        QM_W'(4): gathered[symbol] = hold_r[4*symbol];
+        QM_W'(6): gathered[symbol] = hold_r[6*symbol];
+        default:  gathered[symbol] = hold_r[8*symbol];
       endcase
     end
   end
@@ -177,9 +194,18 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  sop_clock_gate u_hold_gate (
+      .i_clk    (i_clk),
+      .i_en     (stage_move || hold_write),
+      .i_test_en(1'b0),
+      .o_clk    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
     if (stage_move) begin
       hold_r <= stage_r;
+    end else begin
+      hold_r <= {LLR_W'(0), hold_r[STAGE_VALUES-1:1]};
     end
   end
 
@@ -289,14 +315,32 @@ module sop_ldpc_ratercv_transpose
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (land_valid_r) begin
-      run_r[land_buffer_r][8*land_q_r+:8] <= ram_rd_data;
-      if (land_done_r) begin
-        run_row_r[land_buffer_r]  <= land_row_r;
-        run_len_r[land_buffer_r]  <= land_len_r;
-        run_last_r[land_buffer_r] <= land_last_r;
+  for (genvar index = 0; index < 2; index++) begin : g_run
+    for (genvar quarter = 0; quarter < 4; quarter++) begin : g_quarter
+      logic quarter_clk;
+
+      sop_clock_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (land_valid_r && land_buffer_r == 1'(index) && land_q_r == 2'(quarter)),
+          .i_test_en(1'b0),
+          .o_clk    (quarter_clk)
+      );
+
+      logic [WORD_W-1:0] quarter_r;
+
+      always_ff @(posedge quarter_clk) begin
+        quarter_r <= ram_rd_data;
       end
+
+      assign run_r[index][8*quarter+:8] = quarter_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (land_valid_r && land_done_r) begin
+      run_row_r[land_buffer_r]  <= land_row_r;
+      run_len_r[land_buffer_r]  <= land_len_r;
+      run_last_r[land_buffer_r] <= land_last_r;
     end
   end
 
@@ -304,7 +348,7 @@ module sop_ldpc_ratercv_transpose
   assign o_run_row   = run_row_r[head_r];
   assign o_run_len   = run_len_r[head_r];
   assign o_run_last  = run_last_r[head_r];
-  assign o_run_data  = run_r[used_r];
+  assign o_run_data  = ({HARQ_WORD_W{!used_r}} & run_r[0]) | ({HARQ_WORD_W{used_r}} & run_r[1]);
 
   sop_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
