@@ -163,9 +163,9 @@ The combine of a CB waits only while an earlier CB whose region overlaps its
 own (as word address ranges) is being loaded. A rejected CB and a CB with a
 length error never load, so they never hold a later CB.
 
-The combining rate is eight soft bits per cycle for Z >= 32 while no CB is
-loading. The load of the CB ahead takes every HARQ bank cycle, so the LLR
-port can be held off during it. For smaller Z a HARQ word holds fewer values
+The combining rate is eight soft bits per cycle for Z >= 16 while no CB is
+loading. The load of the CB ahead takes every other cycle of each HARQ bank,
+so the LLR port can be held off to about half that rate during it. For smaller Z a HARQ word holds fewer values
 than a row run covers, and the LLR port can be held off below that rate.
 
 HARQ buffer and rate recovery
