@@ -12,17 +12,15 @@ module sop_ldpc_lane
     // old record of the layer, loaded before its first edge reaches V
     input logic [RECORD_W-1:0] i_old_record,
 
-    // phase 1, edge at V
+    // phase 1, edge at V, the tracking set holds while i_valid is low
     input  logic [APP_W-1:0] i_app,
+    input  logic             i_valid,
     input  logic             i_first,
     input  logic             i_old_valid,
     input  logic [POS_W-1:0] i_pos,
     input  logic             i_old_sign,
     output logic [APP_W-1:0] o_v2c,
     output logic             o_parity,
-
-    // head layer load, one-hot of the tracking set and the queued layer
-    input logic [1:0] i_head_from,
 
     // phase 2, edge one cycle after P
     input  logic [   POS_W-1:0] i_write_pos,
@@ -74,7 +72,6 @@ module sop_ldpc_lane
   record_t                 track_r;
   record_t                 track_nxt;
   record_t                 head_r;
-  record_t                 head_nxt;
   record_t                 queued_r;
   logic                    parity_r;
   logic                    parity_nxt;
@@ -207,8 +204,8 @@ module sop_ldpc_lane
     );
   end
 
-  assign below_min1 = i_first || below_min1_chain[LESS_CHUNKS];
-  assign below_min2 = below_min2_chain[LESS_CHUNKS];
+  assign below_min1 = i_first || (i_valid && below_min1_chain[LESS_CHUNKS]);
+  assign below_min2 = i_valid && below_min2_chain[LESS_CHUNKS];
 
   sop_ldpc_lane_select #(
       .WIDTH(MSG_W + POS_W)
@@ -231,7 +228,7 @@ module sop_ldpc_lane
   );
 
   assign track_nxt.min2 = (track_r.min1 & {MSG_W{below_min1}}) | min2_kept | {MSG_W{i_first}};
-  assign track_nxt.sign = (track_r.sign && !i_first) ^ v2c_negative;
+  assign track_nxt.sign = (track_r.sign && !i_first) ^ (i_valid && v2c_negative);
 
   assign parity_nxt = (parity_r && !i_first) ^ i_app[APP_W-1];
 
@@ -243,23 +240,15 @@ module sop_ldpc_lane
   assign o_v2c = saturate(v2c_sum);
   assign o_parity = parity_nxt;
 
-  // finished layers, the head one in phase 2 and the next one queued
-  sop_ldpc_lane_select #(
-      .WIDTH(RECORD_W)
-  ) u_head (
-      .i_a     (track_r),
-      .i_take_a(i_head_from[0]),
-      .i_b     (queued_r),
-      .i_take_b(i_head_from[1]),
-      .o_out   (head_nxt)
-  );
-
-  always_ff @(posedge i_head_clk) begin
-    head_r <= head_nxt;
+  // Finished layers pass from the tracking set through the queue to the head. The queue
+  // loads track_nxt, which equals track_r while i_valid is low, so that a layer can enter
+  // it at its last V as well as later, without a per-lane select.
+  always_ff @(posedge i_queued_clk) begin
+    queued_r <= track_nxt;
   end
 
-  always_ff @(posedge i_queued_clk) begin
-    queued_r <= track_r;
+  always_ff @(posedge i_head_clk) begin
+    head_r <= queued_r;
   end
 
   // phase 2, the head layer's record goes to the record memory as well

@@ -54,17 +54,12 @@ module sop_ldpc_lanes
 
   // layer storage in the lanes
   logic                                      track_full_r;
-  logic                                      track_full_nxt;
-  logic        [          1:0]               finished_r;
-  logic        [          1:0]               finished_nxt;
-  logic        [          1:0]               finished_left;
-  logic                                      copy;
+  logic                                      queued_full_r;
+  logic                                      head_full_r;
   logic                                      head_load;
   logic                                      queued_load;
   logic                                      layer_end;
   logic                                      layer_release;
-  logic                                      release_nxt;
-  logic        [          1:0]               head_from_nxt;
 
   // record and sign memories
   logic                                      record_read;
@@ -133,35 +128,26 @@ module sop_ldpc_lanes
   assign record_write = write_d1_valid_r && !record_done_r && !record_read;
   assign record_addr = record_read ? issue_d1_r.layer : write_d1_layer_r;
 
-  // Layer storage: a tracking set at V, the head layer in phase 2 and one layer queued
-  // behind it. A finished layer is copied from the tracking set into the head, or into
-  // the queue while the head is busy, and the queue moves up when the head is released.
+  // Layer storage: a tracking set at V, one finished layer queued and the head layer in
+  // phase 2. A finished layer enters the queue at its last V when the queue is free or
+  // moves up in that cycle, and otherwise waits in the tracking set. It can wait only
+  // while three layers are in flight, when no V happens before the head is released, so
+  // the tracking set is idle when it moves.
   assign layer_end = v_valid_r && v_last_r;
   assign layer_release = write_d1_valid_r && write_d1_last_r;
-  assign finished_left = finished_r - 2'(layer_release);
-  assign copy = track_full_r && finished_left != 2'd2;
-  assign head_load = (layer_release && finished_r == 2'd2) || (copy && finished_left == 2'd0);
-  assign queued_load = copy && finished_left == 2'd1;
-  assign track_full_nxt = (track_full_r && !copy) || layer_end;
-  assign finished_nxt = finished_left + 2'(copy);
-
-  // the head load select of the next cycle, registered in the groups
-  assign release_nxt = i_write_valid && i_write.last;
-  always_comb begin
-    logic [1:0] left_nxt;
-    left_nxt = finished_nxt - 2'(release_nxt);
-    head_from_nxt[0] = track_full_nxt && left_nxt == 2'd0;
-    head_from_nxt[1] = !head_from_nxt[0];
-  end
+  assign head_load = queued_full_r && (!head_full_r || layer_release);
+  assign queued_load = (layer_end || track_full_r) && (!queued_full_r || head_load);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       track_full_r  <= 1'b0;
-      finished_r    <= '0;
+      queued_full_r <= 1'b0;
+      head_full_r   <= 1'b0;
       record_done_r <= 1'b0;
     end else begin
-      track_full_r  <= track_full_nxt;
-      finished_r    <= finished_nxt;
+      track_full_r  <= (track_full_r || layer_end) && !queued_load;
+      queued_full_r <= queued_load || (queued_full_r && !head_load);
+      head_full_r   <= head_load || (head_full_r && !layer_release);
       record_done_r <= (record_done_r || record_write) && !layer_release;
     end
   end
@@ -278,15 +264,16 @@ module sop_ldpc_lanes
 
     sop_ldpc_lanes_group u_group (
         .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
         .i_old_clk      (old_clk),
         .i_track_clk    (track_clk),
         .i_head_clk     (head_clk),
         .i_queued_clk   (queued_clk),
+        .i_pre_valid    (issue_d2_valid_r),
         .i_pre_pos      (issue_d2_pos_r),
         .i_pre_first    (issue_d2_first_r),
         .i_pre_old_valid(!issue_d2_iter0_r),
         .i_pre_write_pos(i_write.pos),
-        .i_pre_head_from(head_from_nxt),
         .i_old_record   (record_rd_data[FIRST+:GROUP_LANES]),
         .i_app          (i_app[FIRST+:GROUP_LANES]),
         .i_old_sign     (sign_rd_data[FIRST+:GROUP_LANES]),
@@ -327,7 +314,6 @@ module sop_ldpc_lanes
 `ifndef SYNTHESIS
   logic [FIFO_ADDR_W:0] fifo_fill;
   logic                 v_first_r;
-  logic                 head_from_track_r;
   logic [          1:0] write_d1_slot_r;
   logic                 write_d1_first_r;
   logic [          1:0] issue_d2_slot_r;
@@ -342,17 +328,16 @@ module sop_ldpc_lanes
 
   // core slots, busy from the first issue to the last write and done with phase 1 after V_last
   always_ff @(posedge i_clk) begin
-    issue_d2_slot_r   <= issue_d1_r.slot;
-    v_slot_r          <= issue_d2_slot_r;
-    v_first_r         <= issue_d2_first_r;
-    head_from_track_r <= head_from_nxt[0];
-    write_d1_slot_r   <= i_write.slot;
-    write_d1_first_r  <= i_write.first;
+    issue_d2_slot_r  <= issue_d1_r.slot;
+    v_slot_r         <= issue_d2_slot_r;
+    v_first_r        <= issue_d2_first_r;
+    write_d1_slot_r  <= i_write.slot;
+    write_d1_first_r <= i_write.first;
     if (v_valid_r && v_first_r) begin
       track_slot_r <= v_slot_r;
     end
     if (head_load) begin
-      head_slot_r <= head_from_track_r ? track_slot_r : queued_slot_r;
+      head_slot_r <= queued_slot_r;
     end
     if (queued_load) begin
       queued_slot_r <= track_slot_r;
@@ -396,15 +381,12 @@ module sop_ldpc_lanes
       i_write_valid |-> phase1_done_r[i_write.slot]);
   a_write_in_layer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_d1_valid_r |-> finished_r != '0 && head_slot_r == write_d1_slot_r);
-  a_head_select_matches :
+      write_d1_valid_r |-> head_full_r && head_slot_r == write_d1_slot_r);
+  a_head_loaded_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_load |-> head_from_track_r == (copy && finished_left == 2'd0));
-  a_finished_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finished_r != 2'd3);
+      write_d1_valid_r && write_d1_first_r |-> !head_load);
   a_tracking_not_overwritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      v_valid_r && v_first_r |-> !track_full_r || copy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid_r |-> !track_full_r);
   a_record_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       layer_release |-> record_done_r || record_write);

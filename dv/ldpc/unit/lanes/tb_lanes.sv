@@ -462,7 +462,7 @@ module tb_lanes;
     if ((dut.write_d1_valid_r && !dut.record_done_r && dut.record_read) === 1'b1) begin
       cover_record_deferred++;
     end
-    if (dut.finished_r == 2'd2 && dut.track_full_r) begin
+    if (dut.head_full_r && dut.queued_full_r && dut.track_full_r) begin
       cover_third_result++;
     end
   endtask
@@ -488,7 +488,7 @@ module tb_lanes;
     tick();
     z = Z_W'(z_value);
     start = 1'b1;
-    if (dut.track_full_r || dut.finished_r != '0) begin
+    if (dut.track_full_r || dut.queued_full_r || dut.head_full_r) begin
       cover_held_restart++;
     end
     tick();
