@@ -27,67 +27,74 @@ module sop_ldpc_lanes
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_W = LANES * (APP_W + 1);
   localparam int HARD_LSB = LANES * APP_W;
+  localparam int GROUP_BITS = $clog2(GROUP_LANES);
+  localparam int SIGN_BANK_DEPTH = 128;
+  localparam int SIGN_BANK_W = $clog2(SIGN_BANK_DEPTH);
+  localparam int SIGN_BANKS = (EDGES_MAX + SIGN_BANK_DEPTH - 1) / SIGN_BANK_DEPTH;
 
   // issue pipeline, one stage a cycle from I+1 to V
-  logic                                      issue_d1_valid_r;
-  lane_issue_t                               issue_d1_r;
-  logic                                      issue_d2_valid_r;
-  logic        [   EDGE_W-1:0]               issue_d2_index_r;
-  logic        [    POS_W-1:0]               issue_d2_pos_r;
-  logic                                      issue_d2_first_r;
-  logic                                      issue_d2_last_r;
-  logic                                      issue_d2_iter0_r;
-  logic                                      v_valid_r;
-  logic                                      v_last_r;
+  logic                                        issue_d1_valid_r;
+  lane_issue_t                                 issue_d1_r;
+  logic                                        issue_d2_valid_r;
+  logic        [     EDGE_W-1:0]               issue_d2_index_r;
+  logic        [      POS_W-1:0]               issue_d2_pos_r;
+  logic                                        issue_d2_first_r;
+  logic                                        issue_d2_last_r;
+  logic                                        issue_d2_iter0_r;
+  logic                                        v_valid_r;
+  logic                                        v_last_r;
 
   // write pipeline, P+1
-  logic                                      write_d1_valid_r;
-  logic        [   EDGE_W-1:0]               write_d1_index_r;
-  logic        [  LAYER_W-1:0]               write_d1_layer_r;
-  logic                                      write_d1_last_r;
+  logic                                        write_d1_valid_r;
+  logic        [     EDGE_W-1:0]               write_d1_index_r;
+  logic        [    LAYER_W-1:0]               write_d1_layer_r;
+  logic                                        write_d1_last_r;
 
   // V2C FIFO
-  logic        [FIFO_ADDR_W:0]               fifo_wr_ptr_r;
-  logic        [FIFO_ADDR_W:0]               fifo_rd_ptr_r;
-  logic        [   FIFO_W-1:0]               fifo_wr_data;
-  logic        [   FIFO_W-1:0]               fifo_rd_data;
+  logic        [  FIFO_ADDR_W:0]               fifo_wr_ptr_r;
+  logic        [  FIFO_ADDR_W:0]               fifo_rd_ptr_r;
+  logic        [     FIFO_W-1:0]               fifo_wr_data;
+  logic        [     FIFO_W-1:0]               fifo_rd_data;
 
   // layer storage in the lanes
-  logic                                      track_full_r;
-  logic                                      queued_full_r;
-  logic                                      head_full_r;
-  logic                                      head_load;
-  logic                                      queued_load;
-  logic                                      layer_end;
-  logic                                      layer_release;
+  logic                                        track_full_r;
+  logic                                        queued_full_r;
+  logic                                        head_full_r;
+  logic                                        head_load;
+  logic                                        queued_load;
+  logic                                        layer_end;
+  logic                                        layer_release;
 
   // record and sign memories
-  logic                                      record_read;
-  logic                                      record_write;
-  logic                                      record_done_r;
-  logic        [  LAYER_W-1:0]               record_addr;
-  logic        [    LANES-1:0][RECORD_W-1:0] record_wr_data;
-  logic        [    LANES-1:0][RECORD_W-1:0] record_rd_data;
-  logic                                      old_load;
-  logic                                      sign_read;
-  logic        [    LANES-1:0]               sign_wr_data;
-  logic        [    LANES-1:0]               sign_rd_data;
+  logic                                        record_read;
+  logic                                        record_write;
+  logic                                        record_done_r;
+  logic        [    LAYER_W-1:0]               record_addr;
+  logic        [      LANES-1:0][RECORD_W-1:0] record_wr_data;
+  logic        [      LANES-1:0][RECORD_W-1:0] record_rd_data;
+  logic                                        old_load;
+  logic                                        sign_read;
+  logic        [      LANES-1:0]               sign_wr_data;
+  logic        [ SIGN_BANKS-1:0]               sign_bank_r;
+  logic        [ SIGN_BANKS-1:0][   LANES-1:0] sign_bank_data;
+  logic        [      LANES-1:0]               sign_rd_data;
 
   // gated clocks of the lane state
-  logic                                      old_clk;
-  logic                                      track_clk;
-  logic                                      head_clk;
-  logic                                      queued_clk;
+  logic                                        old_clk;
+  logic                                        track_clk;
+  logic                                        head_clk;
+  logic                                        queued_clk;
 
   // lane results
-  logic        [    LANES-1:0]               lane_used;
-  logic        [    LANES-1:0][   APP_W-1:0] lane_v2c;
-  logic        [    LANES-1:0]               lane_parity;
-  logic        [    LANES-1:0]               lane_flip;
-  logic                                      parity_valid_r;
-  logic                                      parity_ok_r;
-  logic                                      flip_valid_r;
-  logic                                      flip_r;
+  logic        [      LANES-1:0]               lane_used;
+  logic        [GROUP_LANES-1:0]               part_used;
+  logic        [      LANES-1:0][   APP_W-1:0] lane_v2c;
+  logic        [      LANES-1:0]               lane_parity;
+  logic        [      LANES-1:0]               lane_flip;
+  logic                                        parity_valid_r;
+  logic                                        parity_ok_r;
+  logic                                        flip_valid_r;
+  logic                                        flip_r;
 
   // issue and write pipelines
   always_ff @(posedge i_clk) begin
@@ -188,21 +195,46 @@ module sop_ldpc_lanes
       .o_rd_data(fifo_rd_data)
   );
 
-  // edge signs, written from the FIFO one cycle after P
-  sop_ram_1r1w #(
-      .DEPTH(EDGES_MAX),
-      .WIDTH(LANES)
-  ) u_sign (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wr_en  (write_d1_valid_r),
-      .i_wr_addr(write_d1_index_r),
-      .i_wr_data(sign_wr_data),
-      .i_wr_mask('1),
-      .i_rd_en  (sign_read),
-      .i_rd_addr(issue_d2_index_r),
-      .o_rd_data(sign_rd_data)
-  );
+  // Edge signs, written from the FIFO one cycle after P. The banks are selected here by
+  // a one-hot and-or, which maps to one cell a lane, where the tiled wrapper would use a
+  // binary row multiplexer of about four.
+  for (genvar bank = 0; bank < SIGN_BANKS; bank++) begin : g_sign_bank
+    logic wr_hit;
+    logic rd_hit;
+
+    assign wr_hit = write_d1_valid_r && write_d1_index_r[EDGE_W-1:SIGN_BANK_W] == bank;
+    assign rd_hit = sign_read && issue_d2_index_r[EDGE_W-1:SIGN_BANK_W] == bank;
+
+    sop_ram_1r1w #(
+        .DEPTH(SIGN_BANK_DEPTH),
+        .WIDTH(LANES)
+    ) u_sign (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (wr_hit),
+        .i_wr_addr(write_d1_index_r[SIGN_BANK_W-1:0]),
+        .i_wr_data(sign_wr_data),
+        .i_wr_mask('1),
+        .i_rd_en  (rd_hit),
+        .i_rd_addr(issue_d2_index_r[SIGN_BANK_W-1:0]),
+        .o_rd_data(sign_bank_data[bank])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sign_bank_r[bank] <= 1'b0;
+      end else begin
+        sign_bank_r[bank] <= rd_hit;
+      end
+    end
+  end
+
+  always_comb begin
+    sign_rd_data = '0;
+    for (int bank = 0; bank < SIGN_BANKS; bank++) begin
+      sign_rd_data |= sign_bank_data[bank] & {LANES{sign_bank_r[bank]}};
+    end
+  end
 
   sop_ram_1rw #(
       .DEPTH(LAYERS_MAX),
@@ -247,8 +279,23 @@ module sop_ldpc_lanes
   );
 
   // lanes, in groups with their own copies of the lane controls
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_used
-    assign lane_used[lane] = Z_W'(lane) < i_z;
+  // lanes below Z, from a compare per group and one per lane of a group
+  for (genvar group = 0; group < GROUPS; group++) begin : g_used
+    localparam int GROUP_Z_W = Z_W - GROUP_BITS;
+
+    logic group_full;
+    logic group_part;
+
+    assign group_full = GROUP_Z_W'(group) < i_z[Z_W-1:GROUP_BITS];
+    assign group_part = GROUP_Z_W'(group) == i_z[Z_W-1:GROUP_BITS];
+
+    for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_lane
+      assign lane_used[group*GROUP_LANES+lane] = group_full || (group_part && part_used[lane]);
+    end
+  end
+
+  for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_part_used
+    assign part_used[lane] = (GROUP_BITS + 1)'(lane) < {1'b0, i_z[GROUP_BITS-1:0]};
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
