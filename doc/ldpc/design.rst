@@ -139,15 +139,28 @@ seven cycles.
 
 Up to three layers are in flight, and the core does not issue the first edge
 of a fourth layer before the oldest layer's last write. Every lane holds three
-sets of min state for them: the set that tracks the layer being read, the set
-of the layer being written back, and one finished layer queued between them.
+sets of min state for them: the set that tracks the layer being read, the head
+set of the layer being written back, and one finished layer queued between
+them. A finished layer always passes through the queue. The queue loads the
+next state of the tracking set, either at the layer's last V or, when the queue
+is still occupied then, in the cycle the head is released. In the second case
+the tracking set holds its layer, and no V can happen before the release
+because three layers are in flight. The lanes hold the tracking state in any
+cycle without a V, so the queue needs no select between the tracking set and
+its next state. The head always loads from the queue, one cycle after the
+layer's last V at the earliest, which is in time for a write-back that starts
+in the cycle after that V.
+
 The minima are kept already scaled to floor(3m/4), which keeps their order, so
 one scaler per lane serves both C2V_old and C2V_new. A layer's record is
 written at its first write-back cycle that no record read blocks, which the
 row degree of at least three guarantees within the layer. The V2C FIFO has 64
-entries and holds three layers of degree 19. The lanes are built in groups of
-32 with one register copy of the lane controls per group, to bound the fan-out
-at 384 lanes.
+entries and holds three layers of degree 19. The edge signs are kept in three
+banks of 128 edges, selected by a registered one-hot bank and an and-or per
+lane. The lanes are built in groups of 32 with one register copy of the lane
+controls per group, to bound the fan-out at 384 lanes. The used-lane mask of
+the parity and flip checks is decoded from one compare per group and one per
+lane position within a group.
 
 Edge order
 ~~~~~~~~~~

@@ -8,11 +8,11 @@ module sop_ldpc_m21_miter (
     input [17:0] i_old_gold,
     input [17:0] i_old_gate,
     input [ 7:0] i_app,
+    input        i_valid,
     input        i_first,
     input        i_old_valid,
     input [ 4:0] i_pos,
     input        i_old_sign,
-    input [ 1:0] i_head_from,
     input [ 4:0] i_write_pos,
     input [ 7:0] i_v2c,
     input        i_hard
@@ -35,13 +35,13 @@ module sop_ldpc_m21_miter (
       .i_queued_clk(i_queued_clk),
       .i_old_record(i_old_gold),
       .i_app       (i_app),
+      .i_valid     (i_valid),
       .i_first     (i_first),
       .i_old_valid (i_old_valid),
       .i_pos       (i_pos),
       .i_old_sign  (i_old_sign),
       .o_v2c       (gold_v2c),
       .o_parity    (gold_parity),
-      .i_head_from (i_head_from),
       .i_write_pos (i_write_pos),
       .i_v2c       (i_v2c),
       .i_hard      (i_hard),
@@ -58,13 +58,13 @@ module sop_ldpc_m21_miter (
       .i_queued_clk(i_queued_clk),
       .i_old_record(i_old_gate),
       .i_app       (i_app),
+      .i_valid     (i_valid),
       .i_first     (i_first),
       .i_old_valid (i_old_valid),
       .i_pos       (i_pos),
       .i_old_sign  (i_old_sign),
       .o_v2c       (gate_v2c),
       .o_parity    (gate_parity),
-      .i_head_from (i_head_from),
       .i_write_pos (i_write_pos),
       .i_v2c       (i_v2c),
       .i_hard      (i_hard),
@@ -73,11 +73,9 @@ module sop_ldpc_m21_miter (
       .o_flip      (gate_flip)
   );
 
-  // the record memory returns what the lanes wrote, and sop_ldpc_lanes loads the head
-  // from one source at a time
+  // the record memory returns what the lanes wrote
   always @* begin
     assume (related(i_old_gold, i_old_gate));
-    assume (!(i_head_from[0] && i_head_from[1]));
     assert (gold_v2c == gate_v2c);
     assert (gold_parity == gate_parity);
     assert (gold_app_new == gate_app_new);
