@@ -141,15 +141,15 @@ Up to three layers are in flight, and the core does not issue the first edge
 of a fourth layer before the oldest layer's last write. Every lane holds three
 sets of min state for them: the set that tracks the layer being read, the head
 set of the layer being written back, and one finished layer queued between
-them. A finished layer always passes through the queue. The queue loads the
-next state of the tracking set, either at the layer's last V or, when the queue
-is still occupied then, in the cycle the head is released. In the second case
-the tracking set holds its layer, and no V can happen before the release
-because three layers are in flight. The lanes hold the tracking state in any
-cycle without a V, so the queue needs no select between the tracking set and
-its next state. The head always loads from the queue, one cycle after the
-layer's last V at the earliest, which is in time for a write-back that starts
-in the cycle after that V.
+them. A finished layer always passes through the queue, and the head always
+loads from the queue, so a lane needs no select between the sets. The queue
+loads the next tracking state at the layer's last V, or, if the queue is still
+occupied then, in the cycle the head is released. In that case the tracking set
+waits with the layer, and no V can occur before the release because three
+layers are in flight. A lane holds its tracking state in every cycle without a
+V, which makes the next state equal to the held one. The head is loaded one
+cycle after the last V at the earliest, in time for a write-back that starts in
+the cycle after that V.
 
 The minima are kept already scaled to floor(3m/4), which keeps their order, so
 one scaler per lane serves both C2V_old and C2V_new. A layer's record is
@@ -272,7 +272,7 @@ APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128
 V2C FIFO            64 x LANES x 9 bits (V2C and the   1R1W   54 fakeregfile_64x64
                     read hard decision)
 C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x256
-edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
+edge signs          3 banks of 128 x LANES bits        1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
 output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
 transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x64
