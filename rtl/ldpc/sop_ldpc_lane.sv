@@ -32,6 +32,8 @@ module sop_ldpc_lane
 );
 
   localparam int SUM_W = APP_W + 1;
+  localparam int MAG_MAX = (1 << MSG_W) - 1;
+  localparam logic [MSG_W-1:0] SCALED_MAX = MSG_W'((3 * MAG_MAX) / 4);
   localparam logic [APP_W-1:0] APP_TOP = APP_W'(APP_MAX);
   localparam logic [APP_W-1:0] APP_BOTTOM = APP_W'(-APP_MAX);
 
@@ -90,6 +92,7 @@ module sop_ldpc_lane
   logic                    mag_over;
   logic    [    MSG_W-1:0] scaled;
   logic                    scaled_carry;
+  logic    [    MSG_W-1:0] scaled_mag;
   logic    [LESS_CHUNKS:0] below_min1_chain;
   logic    [LESS_CHUNKS:0] below_min2_chain;
   logic                    below_min1;
@@ -153,7 +156,7 @@ module sop_ldpc_lane
   assign mag_carry[0] = v2c_negative;
 
   for (genvar i = 0; i < MSG_W; i++) begin : g_increment
-    assign mag[i] = (folded[i] ^ mag_carry[i]) || mag_over;
+    assign mag[i] = folded[i] ^ mag_carry[i];
     assign mag_carry[i+1] = folded[i] && mag_carry[i];
   end
 
@@ -172,6 +175,7 @@ module sop_ldpc_lane
 
   assign scaled[MSG_W-2] = mag[MSG_W-1] ^ scaled_carry;
   assign scaled[MSG_W-1] = mag[MSG_W-1] && scaled_carry;
+  assign scaled_mag = mag_over ? SCALED_MAX : scaled;
 
   // min tracking, the first edge of a layer starts from the maximum and takes the position
   assign below_min1_chain[0] = 1'b0;
@@ -184,7 +188,7 @@ module sop_ldpc_lane
     sop_ldpc_lane_less #(
         .WIDTH(WIDTH)
     ) u_less_min1 (
-        .i_a   (scaled[LSB+:WIDTH]),
+        .i_a   (scaled_mag[LSB+:WIDTH]),
         .i_b   (track_r.min1[LSB+:WIDTH]),
         .i_less(below_min1_chain[c]),
         .o_less(below_min1_chain[c+1])
@@ -193,7 +197,7 @@ module sop_ldpc_lane
     sop_ldpc_lane_less #(
         .WIDTH(WIDTH)
     ) u_less_min2 (
-        .i_a   (scaled[LSB+:WIDTH]),
+        .i_a   (scaled_mag[LSB+:WIDTH]),
         .i_b   (track_r.min2[LSB+:WIDTH]),
         .i_less(below_min2_chain[c]),
         .o_less(below_min2_chain[c+1])
@@ -206,7 +210,7 @@ module sop_ldpc_lane
   sop_ldpc_lane_select #(
       .WIDTH(MSG_W + POS_W)
   ) u_min1 (
-      .i_a     ({i_pos, scaled}),
+      .i_a     ({i_pos, scaled_mag}),
       .i_take_a(below_min1),
       .i_b     ({track_r.pos, track_r.min1}),
       .i_take_b(!below_min1),
@@ -216,7 +220,7 @@ module sop_ldpc_lane
   sop_ldpc_lane_select #(
       .WIDTH(MSG_W)
   ) u_min2 (
-      .i_a     (scaled),
+      .i_a     (scaled_mag),
       .i_take_a(!below_min1 && below_min2),
       .i_b     (track_r.min2),
       .i_take_b(!below_min1 && !below_min2),
