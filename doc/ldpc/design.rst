@@ -226,8 +226,8 @@ of 165,000 cells (README, known issues).
 ==================== ======== ========= ========= =====================================
 Unit                 Budget   Alone     In block  Largest items
 ==================== ======== ========= ========= =====================================
-``sop_ldpc_lanes``   87,000   313 a     139,365   73 flops a lane, V2C arithmetic,
-                              lane                FIFO and edge-sign read selects
+``sop_ldpc_lanes``   87,000   338 a     139,365   81 flops a lane, V2C and APP_new
+                              lane                arithmetic, min tracking
 ``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
                                                   6,198 flops
 ``sop_ldpc_ratercv`` 3,000    13,360    13,038    768 staging flops, run rotator
@@ -241,6 +241,10 @@ Unit                 Budget   Alone     In block  Largest items
 ``sop_ldpc_top``     0        ---       970       wiring buffers
 total                160,000            247,128   173 macros
 ==================== ======== ========= ========= =====================================
+
+The alone figure of the lanes is one ``sop_ldpc_lane`` synthesized alone. The
+unit synthesized alone at LANES = 32 has 11,445 cells, of which 346 a lane
+(229 in ``sop_ldpc_lane`` and 117 in its adder, compare and select blocks).
 
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
@@ -258,7 +262,7 @@ The whole block meets 3,125 ps at the slow corner before layout with +391 ps
 (``make synth BLOCK=ldpc``), and so does every unit synthesized alone with the
 project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
-compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
+compare, +350 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
 network has +1,544 ps, the core +798 ps, the host +828 ps.
 
 Storage map
