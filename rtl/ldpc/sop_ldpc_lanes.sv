@@ -195,9 +195,9 @@ module sop_ldpc_lanes
       .o_rd_data(fifo_rd_data)
   );
 
-  // Edge signs, written from the FIFO one cycle after P. The banks are selected here by
-  // a one-hot and-or, which maps to one cell a lane, where the tiled wrapper would use a
-  // binary row multiplexer of about four.
+  // Edge signs, written from the FIFO one cycle after P. The banks are selected here by a
+  // registered one-hot and-or of one cell a lane, because the row multiplexer of the tiled
+  // wrapper costs about four.
   for (genvar bank = 0; bank < SIGN_BANKS; bank++) begin : g_sign_bank
     logic wr_hit;
     logic rd_hit;
@@ -278,7 +278,6 @@ module sop_ldpc_lanes
       .o_clk    (queued_clk)
   );
 
-  // lanes, in groups with their own copies of the lane controls
   // lanes below Z, from a compare per group and one per lane of a group
   for (genvar group = 0; group < GROUPS; group++) begin : g_used
     localparam int GROUP_Z_W = Z_W - GROUP_BITS;
@@ -298,6 +297,7 @@ module sop_ldpc_lanes
     assign part_used[lane] = (GROUP_BITS + 1)'(lane) < {1'b0, i_z[GROUP_BITS-1:0]};
   end
 
+  // lanes, in groups with their own copies of the lane controls
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_LANES;
 
