@@ -146,15 +146,28 @@ seven cycles.
 
 Up to three layers are in flight, and the core does not issue the first edge
 of a fourth layer before the oldest layer's last write. Every lane holds three
-sets of min state for them: the set that tracks the layer being read, the set
-of the layer being written back, and one finished layer queued between them.
+sets of min state for them: the set that tracks the layer being read, the head
+set of the layer being written back, and one finished layer queued between
+them. A finished layer always passes through the queue, and the head always
+loads from the queue, so a lane needs no select between the sets. The queue
+loads the next tracking state at the layer's last V, or, if the queue is still
+occupied then, in the cycle the head is released. In that case the tracking set
+waits with the layer, and no V can occur before the release because three
+layers are in flight. A lane holds its tracking state in every cycle without a
+V, which makes the next state equal to the held one. The head is loaded one
+cycle after the last V at the earliest, in time for a write-back that starts in
+the cycle after that V.
+
 The minima are kept already scaled to floor(3m/4), which keeps their order, so
 one scaler per lane serves both C2V_old and C2V_new. A layer's record is
 written at its first write-back cycle that no record read blocks, which the
 row degree of at least three guarantees within the layer. The V2C FIFO has 64
-entries and holds three layers of degree 19. The lanes are built in groups of
-32 with one register copy of the lane controls per group, to bound the fan-out
-at 384 lanes.
+entries and holds three layers of degree 19. The edge signs are kept in three
+banks of 128 edges, selected by a registered one-hot bank and an and-or per
+lane. The lanes are built in groups of 32 with one register copy of the lane
+controls per group, to bound the fan-out at 384 lanes. The used-lane mask of
+the parity and flip checks is decoded from one compare per group and one per
+lane position within a group.
 
 Edge order
 ~~~~~~~~~~
@@ -220,8 +233,8 @@ of 165,000 cells (README, known issues).
 ==================== ======== ========= ========= =====================================
 Unit                 Budget   Alone     In block  Largest items
 ==================== ======== ========= ========= =====================================
-``sop_ldpc_lanes``   87,000   313 a     139,365   73 flops a lane, V2C arithmetic,
-                              lane                FIFO and edge-sign read selects
+``sop_ldpc_lanes``   87,000   338 a     139,365   81 flops a lane, V2C and APP_new
+                              lane                arithmetic, min tracking
 ``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
                                                   6,198 flops
 ``sop_ldpc_ratercv`` 3,000    8,041     13,038    1,152 staging and run flops,
@@ -242,6 +255,10 @@ from each unit synthesized alone after their wide registers were put behind
 clock gates and the HARQ forwarding was removed. Their In block figures are
 from the block synthesis before that change.
 
+The alone figure of the lanes is one ``sop_ldpc_lane`` synthesized alone. The
+unit synthesized alone at LANES = 32 has 11,445 cells, of which 346 a lane
+(229 in ``sop_ldpc_lane`` and 117 in its adder, compare and select blocks).
+
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
 cells, because a 2:1 multiplexer maps to about two cells in this flow. The
@@ -258,7 +275,7 @@ The whole block meets 3,125 ps at the slow corner before layout with +391 ps
 (``make synth BLOCK=ldpc``), and so does every unit synthesized alone with the
 project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margin is the lanes' V cycle (APP in, V2C add, magnitude, scale and
-compare, +436 ps at 32 lanes). The core has +798 ps, the host +828 ps, the
+compare, +350 ps at 32 lanes). The core has +798 ps, the host +828 ps, the
 HARQ unit +970 ps (read data through the adders into the bank write data),
 the rate recovery +1,037 ps and the shift network +1,544 ps.
 
@@ -273,7 +290,7 @@ APP memory          68 x LANES x 8 bits, 32-lane group 1R1W   48 fakeregfile_128
 V2C FIFO            64 x LANES x 9 bits (V2C and the   1R1W   54 fakeregfile_64x64
                     read hard decision)
 C2V records         46 x LANES x (2·MSG_W + 6) bits    1RW    27 fakeram7_64x256
-edge signs          316 x LANES bits                   1R1W   18 fakeregfile_128x64
+edge signs          3 banks of 128 x LANES bits        1R1W   18 fakeregfile_128x64
 HARQ buffer         8,192 x 32 x 6 bits, two banks     1RW    20 fakeram7_2048x39
 output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
 transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x64

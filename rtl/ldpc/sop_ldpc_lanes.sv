@@ -27,72 +27,74 @@ module sop_ldpc_lanes
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_W = LANES * (APP_W + 1);
   localparam int HARD_LSB = LANES * APP_W;
+  localparam int GROUP_BITS = $clog2(GROUP_LANES);
+  localparam int SIGN_BANK_DEPTH = 128;
+  localparam int SIGN_BANK_W = $clog2(SIGN_BANK_DEPTH);
+  localparam int SIGN_BANKS = (EDGES_MAX + SIGN_BANK_DEPTH - 1) / SIGN_BANK_DEPTH;
 
   // issue pipeline, one stage a cycle from I+1 to V
-  logic                                      issue_d1_valid_r;
-  lane_issue_t                               issue_d1_r;
-  logic                                      issue_d2_valid_r;
-  logic        [   EDGE_W-1:0]               issue_d2_index_r;
-  logic        [    POS_W-1:0]               issue_d2_pos_r;
-  logic                                      issue_d2_first_r;
-  logic                                      issue_d2_last_r;
-  logic                                      issue_d2_iter0_r;
-  logic                                      v_valid_r;
-  logic                                      v_last_r;
+  logic                                        issue_d1_valid_r;
+  lane_issue_t                                 issue_d1_r;
+  logic                                        issue_d2_valid_r;
+  logic        [     EDGE_W-1:0]               issue_d2_index_r;
+  logic        [      POS_W-1:0]               issue_d2_pos_r;
+  logic                                        issue_d2_first_r;
+  logic                                        issue_d2_last_r;
+  logic                                        issue_d2_iter0_r;
+  logic                                        v_valid_r;
+  logic                                        v_last_r;
 
   // write pipeline, P+1
-  logic                                      write_d1_valid_r;
-  logic        [   EDGE_W-1:0]               write_d1_index_r;
-  logic        [  LAYER_W-1:0]               write_d1_layer_r;
-  logic                                      write_d1_last_r;
+  logic                                        write_d1_valid_r;
+  logic        [     EDGE_W-1:0]               write_d1_index_r;
+  logic        [    LAYER_W-1:0]               write_d1_layer_r;
+  logic                                        write_d1_last_r;
 
   // V2C FIFO
-  logic        [FIFO_ADDR_W:0]               fifo_wr_ptr_r;
-  logic        [FIFO_ADDR_W:0]               fifo_rd_ptr_r;
-  logic        [   FIFO_W-1:0]               fifo_wr_data;
-  logic        [   FIFO_W-1:0]               fifo_rd_data;
+  logic        [  FIFO_ADDR_W:0]               fifo_wr_ptr_r;
+  logic        [  FIFO_ADDR_W:0]               fifo_rd_ptr_r;
+  logic        [     FIFO_W-1:0]               fifo_wr_data;
+  logic        [     FIFO_W-1:0]               fifo_rd_data;
 
   // layer storage in the lanes
-  logic                                      track_full_r;
-  logic                                      track_full_nxt;
-  logic        [          1:0]               finished_r;
-  logic        [          1:0]               finished_nxt;
-  logic        [          1:0]               finished_left;
-  logic                                      copy;
-  logic                                      head_load;
-  logic                                      queued_load;
-  logic                                      layer_end;
-  logic                                      layer_release;
-  logic                                      release_nxt;
-  logic        [          1:0]               head_from_nxt;
+  logic                                        track_full_r;
+  logic                                        queued_full_r;
+  logic                                        head_full_r;
+  logic                                        head_load;
+  logic                                        queued_load;
+  logic                                        layer_end;
+  logic                                        layer_release;
 
   // record and sign memories
-  logic                                      record_read;
-  logic                                      record_write;
-  logic                                      record_done_r;
-  logic        [  LAYER_W-1:0]               record_addr;
-  logic        [    LANES-1:0][RECORD_W-1:0] record_wr_data;
-  logic        [    LANES-1:0][RECORD_W-1:0] record_rd_data;
-  logic                                      old_load;
-  logic                                      sign_read;
-  logic        [    LANES-1:0]               sign_wr_data;
-  logic        [    LANES-1:0]               sign_rd_data;
+  logic                                        record_read;
+  logic                                        record_write;
+  logic                                        record_done_r;
+  logic        [    LAYER_W-1:0]               record_addr;
+  logic        [      LANES-1:0][RECORD_W-1:0] record_wr_data;
+  logic        [      LANES-1:0][RECORD_W-1:0] record_rd_data;
+  logic                                        old_load;
+  logic                                        sign_read;
+  logic        [      LANES-1:0]               sign_wr_data;
+  logic        [ SIGN_BANKS-1:0]               sign_bank_r;
+  logic        [ SIGN_BANKS-1:0][   LANES-1:0] sign_bank_data;
+  logic        [      LANES-1:0]               sign_rd_data;
 
   // gated clocks of the lane state
-  logic                                      old_clk;
-  logic                                      track_clk;
-  logic                                      head_clk;
-  logic                                      queued_clk;
+  logic                                        old_clk;
+  logic                                        track_clk;
+  logic                                        head_clk;
+  logic                                        queued_clk;
 
   // lane results
-  logic        [    LANES-1:0]               lane_used;
-  logic        [    LANES-1:0][   APP_W-1:0] lane_v2c;
-  logic        [    LANES-1:0]               lane_parity;
-  logic        [    LANES-1:0]               lane_flip;
-  logic                                      parity_valid_r;
-  logic                                      parity_ok_r;
-  logic                                      flip_valid_r;
-  logic                                      flip_r;
+  logic        [      LANES-1:0]               lane_used;
+  logic        [GROUP_LANES-1:0]               part_used;
+  logic        [      LANES-1:0][   APP_W-1:0] lane_v2c;
+  logic        [      LANES-1:0]               lane_parity;
+  logic        [      LANES-1:0]               lane_flip;
+  logic                                        parity_valid_r;
+  logic                                        parity_ok_r;
+  logic                                        flip_valid_r;
+  logic                                        flip_r;
 
   // issue and write pipelines
   always_ff @(posedge i_clk) begin
@@ -133,35 +135,26 @@ module sop_ldpc_lanes
   assign record_write = write_d1_valid_r && !record_done_r && !record_read;
   assign record_addr = record_read ? issue_d1_r.layer : write_d1_layer_r;
 
-  // Layer storage: a tracking set at V, the head layer in phase 2 and one layer queued
-  // behind it. A finished layer is copied from the tracking set into the head, or into
-  // the queue while the head is busy, and the queue moves up when the head is released.
+  // Layer storage: a tracking set at V, one finished layer queued and the head layer in
+  // phase 2. A finished layer enters the queue at its last V when the queue is free or
+  // moves up in that cycle, and otherwise waits in the tracking set. It can wait only
+  // while three layers are in flight, when no V happens before the head is released, so
+  // the tracking set is idle when it moves.
   assign layer_end = v_valid_r && v_last_r;
   assign layer_release = write_d1_valid_r && write_d1_last_r;
-  assign finished_left = finished_r - 2'(layer_release);
-  assign copy = track_full_r && finished_left != 2'd2;
-  assign head_load = (layer_release && finished_r == 2'd2) || (copy && finished_left == 2'd0);
-  assign queued_load = copy && finished_left == 2'd1;
-  assign track_full_nxt = (track_full_r && !copy) || layer_end;
-  assign finished_nxt = finished_left + 2'(copy);
-
-  // the head load select of the next cycle, registered in the groups
-  assign release_nxt = i_write_valid && i_write.last;
-  always_comb begin
-    logic [1:0] left_nxt;
-    left_nxt = finished_nxt - 2'(release_nxt);
-    head_from_nxt[0] = track_full_nxt && left_nxt == 2'd0;
-    head_from_nxt[1] = !head_from_nxt[0];
-  end
+  assign head_load = queued_full_r && (!head_full_r || layer_release);
+  assign queued_load = (layer_end || track_full_r) && (!queued_full_r || head_load);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       track_full_r  <= 1'b0;
-      finished_r    <= '0;
+      queued_full_r <= 1'b0;
+      head_full_r   <= 1'b0;
       record_done_r <= 1'b0;
     end else begin
-      track_full_r  <= track_full_nxt;
-      finished_r    <= finished_nxt;
+      track_full_r  <= (track_full_r || layer_end) && !queued_load;
+      queued_full_r <= queued_load || (queued_full_r && !head_load);
+      head_full_r   <= head_load || (head_full_r && !layer_release);
       record_done_r <= (record_done_r || record_write) && !layer_release;
     end
   end
@@ -202,21 +195,46 @@ module sop_ldpc_lanes
       .o_rd_data(fifo_rd_data)
   );
 
-  // edge signs, written from the FIFO one cycle after P
-  sop_ram_1r1w #(
-      .DEPTH(EDGES_MAX),
-      .WIDTH(LANES)
-  ) u_sign (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wr_en  (write_d1_valid_r),
-      .i_wr_addr(write_d1_index_r),
-      .i_wr_data(sign_wr_data),
-      .i_wr_mask('1),
-      .i_rd_en  (sign_read),
-      .i_rd_addr(issue_d2_index_r),
-      .o_rd_data(sign_rd_data)
-  );
+  // Edge signs, written from the FIFO one cycle after P. The banks are selected here by a
+  // registered one-hot and-or of one cell a lane, because the row multiplexer of the tiled
+  // wrapper costs about four.
+  for (genvar bank = 0; bank < SIGN_BANKS; bank++) begin : g_sign_bank
+    logic wr_hit;
+    logic rd_hit;
+
+    assign wr_hit = write_d1_valid_r && write_d1_index_r[EDGE_W-1:SIGN_BANK_W] == bank;
+    assign rd_hit = sign_read && issue_d2_index_r[EDGE_W-1:SIGN_BANK_W] == bank;
+
+    sop_ram_1r1w #(
+        .DEPTH(SIGN_BANK_DEPTH),
+        .WIDTH(LANES)
+    ) u_sign (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (wr_hit),
+        .i_wr_addr(write_d1_index_r[SIGN_BANK_W-1:0]),
+        .i_wr_data(sign_wr_data),
+        .i_wr_mask('1),
+        .i_rd_en  (rd_hit),
+        .i_rd_addr(issue_d2_index_r[SIGN_BANK_W-1:0]),
+        .o_rd_data(sign_bank_data[bank])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sign_bank_r[bank] <= 1'b0;
+      end else begin
+        sign_bank_r[bank] <= rd_hit;
+      end
+    end
+  end
+
+  always_comb begin
+    sign_rd_data = '0;
+    for (int bank = 0; bank < SIGN_BANKS; bank++) begin
+      sign_rd_data |= sign_bank_data[bank] & {LANES{sign_bank_r[bank]}};
+    end
+  end
 
   sop_ram_1rw #(
       .DEPTH(LAYERS_MAX),
@@ -260,11 +278,26 @@ module sop_ldpc_lanes
       .o_clk    (queued_clk)
   );
 
-  // lanes, in groups with their own copies of the lane controls
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_used
-    assign lane_used[lane] = Z_W'(lane) < i_z;
+  // lanes below Z, from a compare per group and one per lane of a group
+  for (genvar group = 0; group < GROUPS; group++) begin : g_used
+    localparam int GROUP_Z_W = Z_W - GROUP_BITS;
+
+    logic group_full;
+    logic group_part;
+
+    assign group_full = GROUP_Z_W'(group) < i_z[Z_W-1:GROUP_BITS];
+    assign group_part = GROUP_Z_W'(group) == i_z[Z_W-1:GROUP_BITS];
+
+    for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_lane
+      assign lane_used[group*GROUP_LANES+lane] = group_full || (group_part && part_used[lane]);
+    end
   end
 
+  for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_part_used
+    assign part_used[lane] = (GROUP_BITS + 1)'(lane) < {1'b0, i_z[GROUP_BITS-1:0]};
+  end
+
+  // lanes, in groups with their own copies of the lane controls
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_LANES;
 
@@ -278,15 +311,16 @@ module sop_ldpc_lanes
 
     sop_ldpc_lanes_group u_group (
         .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
         .i_old_clk      (old_clk),
         .i_track_clk    (track_clk),
         .i_head_clk     (head_clk),
         .i_queued_clk   (queued_clk),
+        .i_pre_valid    (issue_d2_valid_r),
         .i_pre_pos      (issue_d2_pos_r),
         .i_pre_first    (issue_d2_first_r),
         .i_pre_old_valid(!issue_d2_iter0_r),
         .i_pre_write_pos(i_write.pos),
-        .i_pre_head_from(head_from_nxt),
         .i_old_record   (record_rd_data[FIRST+:GROUP_LANES]),
         .i_app          (i_app[FIRST+:GROUP_LANES]),
         .i_old_sign     (sign_rd_data[FIRST+:GROUP_LANES]),
@@ -327,7 +361,6 @@ module sop_ldpc_lanes
 `ifndef SYNTHESIS
   logic [FIFO_ADDR_W:0] fifo_fill;
   logic                 v_first_r;
-  logic                 head_from_track_r;
   logic [          1:0] write_d1_slot_r;
   logic                 write_d1_first_r;
   logic [          1:0] issue_d2_slot_r;
@@ -342,17 +375,16 @@ module sop_ldpc_lanes
 
   // core slots, busy from the first issue to the last write and done with phase 1 after V_last
   always_ff @(posedge i_clk) begin
-    issue_d2_slot_r   <= issue_d1_r.slot;
-    v_slot_r          <= issue_d2_slot_r;
-    v_first_r         <= issue_d2_first_r;
-    head_from_track_r <= head_from_nxt[0];
-    write_d1_slot_r   <= i_write.slot;
-    write_d1_first_r  <= i_write.first;
+    issue_d2_slot_r  <= issue_d1_r.slot;
+    v_slot_r         <= issue_d2_slot_r;
+    v_first_r        <= issue_d2_first_r;
+    write_d1_slot_r  <= i_write.slot;
+    write_d1_first_r <= i_write.first;
     if (v_valid_r && v_first_r) begin
       track_slot_r <= v_slot_r;
     end
     if (head_load) begin
-      head_slot_r <= head_from_track_r ? track_slot_r : queued_slot_r;
+      head_slot_r <= queued_slot_r;
     end
     if (queued_load) begin
       queued_slot_r <= track_slot_r;
@@ -396,15 +428,12 @@ module sop_ldpc_lanes
       i_write_valid |-> phase1_done_r[i_write.slot]);
   a_write_in_layer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_d1_valid_r |-> finished_r != '0 && head_slot_r == write_d1_slot_r);
-  a_head_select_matches :
+      write_d1_valid_r |-> head_full_r && head_slot_r == write_d1_slot_r);
+  a_head_loaded_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_load |-> head_from_track_r == (copy && finished_left == 2'd0));
-  a_finished_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finished_r != 2'd3);
+      write_d1_valid_r && write_d1_first_r |-> !head_load);
   a_tracking_not_overwritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      v_valid_r && v_first_r |-> !track_full_r || copy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_valid_r |-> !track_full_r);
   a_record_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       layer_release |-> record_done_r || record_write);
