@@ -24,6 +24,7 @@ module sop_ldpc_output
   localparam int WORD_W = 64;
   localparam int WORD_BITS_W = 7;
   localparam int FILL_W = 6;
+  localparam int ROTATE_STAGES = FILL_W / 2;
   localparam int TOTAL_W = 8;
   localparam int CHUNKS = (LANES + WORD_W - 1) / WORD_W;
   localparam int CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
@@ -84,6 +85,9 @@ module sop_ldpc_output
   logic       [       WORD_W-1:0]             acc_r;
   logic       [       FILL_W-1:0]             fill_r;
   logic       [       WORD_W-1:0]             rotated;
+  logic       [       WORD_W-1:0]             rotate_in;
+  logic       [ROTATE_STAGES-1:0][       3:0] rotate_sel;
+  logic       [       CHUNKS-1:0]             chunk_sel;
   logic       [       WORD_W-1:0]             below_fill;
   logic       [       WORD_W-1:0]             word_next;
   logic       [      TOTAL_W-1:0]             total;
@@ -214,14 +218,15 @@ module sop_ldpc_output
   assign chunk_bits = !consume ? '0 : last_chunk ? WORD_BITS_W'(left) : WORD_BITS_W'(WORD_W);
 
   always_comb begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_sel[c] = (chunk_index_r == CHUNK_W'(c)) && (chunk_bits != '0);
+    end
+  end
+
+  always_comb begin
     chunk = '0;
     for (int c = 0; c < CHUNKS; c++) begin
-      if (chunk_index_r == CHUNK_W'(c)) begin
-        chunk = column[c*WORD_W+:WORD_W];
-      end
-    end
-    if (chunk_bits == '0) begin
-      chunk = '0;
+      chunk = chunk | (column[c*WORD_W+:WORD_W] & {WORD_W{chunk_sel[c]}});
     end
   end
 
@@ -229,11 +234,24 @@ module sop_ldpc_output
   // that wraps around starts the next word. Lanes at or above Z come in as zero, so only the
   // chunk that holds bit KP - 1 carries bits beyond its count (fillers). They land above the
   // last bit of the code block and are cut from the final word.
+  // The rotation runs in three radix-4 stages under one-hot selects, because those map
+  // to and-or cells where binary stages of 2:1 multiplexers cost twice as much.
+  always_comb begin
+    for (int stage = 0; stage < ROTATE_STAGES; stage++) begin
+      for (int amount = 0; amount < 4; amount++) begin
+        rotate_sel[stage][amount] = (fill_r[2*stage+:2] == 2'(amount));
+      end
+    end
+  end
+
   always_comb begin
     rotated = chunk;
-    for (int stage = 0; stage < FILL_W; stage++) begin
-      if (fill_r[stage]) begin
-        rotated = (rotated << (1 << stage)) | (rotated >> (WORD_W - (1 << stage)));
+    for (int stage = 0; stage < ROTATE_STAGES; stage++) begin
+      rotate_in = rotated;
+      rotated   = '0;
+      for (int amount = 0; amount < 4; amount++) begin
+        rotated = rotated | (((rotate_in << (amount << (2 * stage)))
+            | (rotate_in >> (WORD_W - (amount << (2 * stage))))) & {WORD_W{rotate_sel[stage][amount]}});
       end
     end
   end

@@ -14,21 +14,18 @@ module sop_ldpc_output_crc
 );
 
   localparam int STATE_W = 24;
-  localparam int TERMS = STATE_W + DATA_W;
 
-  typedef logic [STATE_W-1:0][TERMS-1:0] matrix_t;
+  typedef logic [STATE_W-1:0][DATA_W-1:0] matrix_t;
 
-  // one DATA_W-bit step of the serial register, data bit 0 first, as a matrix over
-  // {data, state}. The serial form is run on unit vectors at elaboration.
-  function automatic matrix_t step_matrix(input int width, input logic [STATE_W-1:0] poly);
+  // DATA_W steps of the serial register from a zero state, data bit 0 first, as a
+  // matrix over the data bits. The serial form is run on unit vectors at elaboration.
+  function automatic matrix_t step_matrix(input logic [STATE_W-1:0] poly);
     matrix_t term;
-    logic [TERMS-1:0] feedback;
-    for (int k = 0; k < STATE_W; k++) begin
-      term[k] = (k < width) ? TERMS'(1) << k : '0;
-    end
+    logic [DATA_W-1:0] feedback;
+    term = '0;
     for (int i = 0; i < DATA_W; i++) begin
-      feedback = term[width-1] ^ (TERMS'(1) << (STATE_W + i));
-      for (int k = width - 1; k > 0; k--) begin
+      feedback = term[STATE_W-1] ^ (DATA_W'(1) << i);
+      for (int k = STATE_W - 1; k > 0; k--) begin
         term[k] = term[k-1] ^ (poly[k] ? feedback : '0);
       end
       term[0] = poly[0] ? feedback : '0;
@@ -36,24 +33,35 @@ module sop_ldpc_output_crc
     return term;
   endfunction
 
-  localparam matrix_t CRC16_STEP = step_matrix(CRC16_W, STATE_W'(CRC16_POLY));
-  localparam matrix_t CRC24A_STEP = step_matrix(CRC24A_W, STATE_W'(CRC24A_POLY));
-  localparam matrix_t CRC24B_STEP = step_matrix(CRC24B_W, STATE_W'(CRC24B_POLY));
+  // CRC16 runs as a 24-bit register with its polynomial times x^8, so its remainder
+  // sits in the upper 16 bits and the lower 8 stay zero
+  localparam matrix_t CRC16_STEP = step_matrix(STATE_W'(CRC16_POLY) << (STATE_W - CRC16_W));
+  localparam matrix_t CRC24A_STEP = step_matrix(STATE_W'(CRC24A_POLY));
+  localparam matrix_t CRC24B_STEP = step_matrix(STATE_W'(CRC24B_POLY));
 
-  logic [  TERMS-1:0] terms;
+  logic [ DATA_W-1:0] folded;
   logic [STATE_W-1:0] state_r;
   logic [STATE_W-1:0] next_16;
   logic [STATE_W-1:0] next_24a;
   logic [STATE_W-1:0] next_24b;
 
-  // the remainder of a code block starts at zero with its first word
-  assign terms = {i_data, i_first ? STATE_W'(0) : state_r};
+  // The remainder is added to the first 24 data bits, highest bit first, because a
+  // register that starts from R is the zero register fed with R ahead of the data.
+  // A code block starts from zero with its first word.
+  always_comb begin
+    folded = i_data;
+    if (!i_first) begin
+      for (int k = 0; k < STATE_W; k++) begin
+        folded[k] = i_data[k] ^ state_r[STATE_W-1-k];
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < STATE_W; k++) begin
-      next_16[k]  = ^(terms & CRC16_STEP[k]);
-      next_24a[k] = ^(terms & CRC24A_STEP[k]);
-      next_24b[k] = ^(terms & CRC24B_STEP[k]);
+      next_16[k]  = ^(folded & CRC16_STEP[k]);
+      next_24a[k] = ^(folded & CRC24A_STEP[k]);
+      next_24b[k] = ^(folded & CRC24B_STEP[k]);
     end
   end
 
@@ -73,9 +81,9 @@ module sop_ldpc_output_crc
   assign o_zero = (state_r == '0);
 
 `ifndef SYNTHESIS
-  a_crc16_high_clear :
+  a_crc16_low_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_first && i_crc == CRC_16 |-> state_r[STATE_W-1:CRC16_W] == '0);
+      i_valid && !i_first && i_crc == CRC_16 |-> state_r[STATE_W-CRC16_W-1:0] == '0);
 `endif
 
 endmodule
