@@ -125,10 +125,12 @@ module sop_ldpc_core
   logic                                            load_clk;
   logic       [   GROUP_LANES-1:0][     APP_W-1:0] load_data_r;
   logic       [        GROUPS-1:0]                 group_en_r;
-  logic       [          COLS-1:0]                 rotation_en;
-  logic       [           Z_W-1:0]                 rotation_data;
-  logic       [          COLS-1:0][       Z_W-1:0] rotation;
-  logic                                            rotation_clear;
+  logic       [         COL_W-1:0]                 app_addr_nxt;
+  logic       [          COLS-1:0]                 written_r;
+  logic                                            rotation_hit;
+  logic                                            rotation_hit_r;
+  logic       [           Z_W-1:0]                 rotation_bypass_r;
+  logic       [           Z_W-1:0]                 rotation_rd_data;
   logic       [           Z_W-1:0]                 shift_sel;
   logic       [           Z_W-1:0]                 rotation_sel;
   logic       [             Z_W:0]                 delta_diff;
@@ -231,7 +233,7 @@ module sop_ldpc_core
 
   // issue
   // The graph's edge waits in a stage register, so the ready and the column check
-  // depend on flops only and the rotation lookup starts from a flop.
+  // depend on flops only.
   assign slot_ok = !stage_r.first || !slot_busy_r[slot_next_r];
   assign issue = decoding && stage_valid_r && !marked_r[stage_r.col] && slot_ok
       && (issue_iter_r != iter_max_r);
@@ -315,13 +317,20 @@ module sop_ldpc_core
   assign app_rd_addr = app_addr_r;
 
   // the read address comes from its own flop, because it drives every macro of the memory
+  always_comb begin
+    app_addr_nxt = app_addr_r;
+    if (state_nxt == ST_READ) begin
+      app_addr_nxt = COL_W'(read_col_nxt);
+    end else if (stage_load) begin
+      app_addr_nxt = i_edge.col;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       app_addr_r <= '0;
-    end else if (state_nxt == ST_READ) begin
-      app_addr_r <= COL_W'(read_col_nxt);
-    end else if (stage_load) begin
-      app_addr_r <= i_edge.col;
+    end else begin
+      app_addr_r <= app_addr_nxt;
     end
   end
 
@@ -377,35 +386,61 @@ module sop_ldpc_core
       .o_rd_data(app_rd_data)
   );
 
-  // rotation table, one gated row per column, cleared at the decode start
-  assign rotation_clear = !i_rst_n || dec_start;
-  assign rotation_data  = rotation_clear ? '0 : wb.shift;
+  // rotation table
+  // The table is read every cycle at the next APP read address, so its output lines up
+  // with app_addr_r. A write to that column in the same cycle skips the read, because
+  // the macro returns undefined data then, and the written shift is taken instead.
+  // Columns not written since the decode start read as zero.
+  assign rotation_hit = wb_live && wb.col == app_addr_nxt;
 
-  for (genvar col = 0; col < COLS; col++) begin : g_rotation
-    logic           row_clk;
-    logic [Z_W-1:0] row_r;
+  sop_ram_1r1w #(
+      .DEPTH(COLS),
+      .WIDTH(Z_W)
+  ) u_rotation (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr_en  (wb_live),
+      .i_wr_addr(wb.col),
+      .i_wr_data(wb.shift),
+      .i_wr_mask('1),
+      .i_rd_en  (!rotation_hit),
+      .i_rd_addr(app_addr_nxt),
+      .o_rd_data(rotation_rd_data)
+  );
 
-    assign rotation_en[col] = rotation_clear || (wb_live && wb.col == COL_W'(col));
-
-    sop_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (rotation_en[col]),
-        .i_test_en(1'b0),
-        .o_clk    (row_clk)
-    );
-
-    always_ff @(posedge row_clk) begin
-      row_r <= rotation_data;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || dec_start) begin
+      written_r <= '0;
+    end else if (wb_live) begin
+      written_r[wb.col] <= 1'b1;
     end
+  end
 
-    assign rotation[col] = row_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotation_hit_r <= 1'b0;
+    end else begin
+      rotation_hit_r <= rotation_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rotation_bypass_r <= wb.shift;
+  end
+
+  always_comb begin
+    rotation_sel = '0;
+    if (rotation_hit_r) begin
+      rotation_sel = rotation_bypass_r;
+    end else if (written_r[app_rd_addr]) begin
+      rotation_sel = rotation_rd_data;
+    end
   end
 
   // delta of the read, the readout undoes the stored rotation
-  assign shift_sel    = (state_r == ST_READ) ? '0 : stage_r.shift;
-  assign rotation_sel = rotation[app_rd_addr];
-  assign delta_diff   = {1'b0, shift_sel} - {1'b0, rotation_sel};
-  assign delta_nxt    = delta_diff[Z_W] ? delta_diff[Z_W-1:0] + z_r : delta_diff[Z_W-1:0];
+  assign shift_sel  = (state_r == ST_READ) ? '0 : stage_r.shift;
+  assign delta_diff = {1'b0, shift_sel} - {1'b0, rotation_sel};
+  assign delta_nxt  = delta_diff[Z_W] ? delta_diff[Z_W-1:0] + z_r : delta_diff[Z_W-1:0];
 
   // taken every cycle, because the read enable is slow with its macro load
   always_ff @(posedge i_clk) begin
