@@ -33,11 +33,12 @@ module sop_ldpc_output_crc
     return term;
   endfunction
 
-  // CRC16 runs as a 24-bit register with its polynomial times x^8, so its remainder
-  // sits in the upper 16 bits and the lower 8 stay zero
+  // Every polynomial is aligned to the top of the 24-bit register. CRC16 then runs with
+  // its polynomial times x^8, so its remainder sits in the upper 16 bits and the lower 8
+  // stay zero.
   localparam matrix_t CRC16_STEP = step_matrix(STATE_W'(CRC16_POLY) << (STATE_W - CRC16_W));
-  localparam matrix_t CRC24A_STEP = step_matrix(STATE_W'(CRC24A_POLY));
-  localparam matrix_t CRC24B_STEP = step_matrix(STATE_W'(CRC24B_POLY));
+  localparam matrix_t CRC24A_STEP = step_matrix(STATE_W'(CRC24A_POLY) << (STATE_W - CRC24A_W));
+  localparam matrix_t CRC24B_STEP = step_matrix(STATE_W'(CRC24B_POLY) << (STATE_W - CRC24B_W));
 
   logic [ DATA_W-1:0] folded;
   logic [STATE_W-1:0] state_r;
