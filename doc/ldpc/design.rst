@@ -109,6 +109,14 @@ delta = (s − r_c) mod Z, after which lane i holds the value of check row i of
 the layer. The write-back needs no shifter, because the value is stored
 rotated by s and r_c takes s.
 
+The rotation table is a register-file macro. It is read every cycle at the
+address that the APP read address register takes next, so r_c is available in
+the cycle of the APP read. A write-back to that column in the same cycle
+suppresses the table read, because the macro returns undefined data for a read
+and a write of one address, and its shift is taken from a bypass register
+instead. The clear at decode start resets one written bit per column, and a
+column whose bit is clear reads as r_c = 0.
+
 Cycle by cycle
 ~~~~~~~~~~~~~~
 
@@ -200,6 +208,15 @@ sign bits to the output unit one column per transfer. The output unit keeps
 the first KP bits, checks the CRC with a 64-bit parallel step per packed
 word, and writes the first KP − L bits into one of its two buffers.
 
+The CRC register is 24 bits wide for all three polynomials. CRC16 runs with its
+polynomial multiplied by x^8, which leaves its remainder in the upper 16 bits
+and zeros in the lower 8, so the zero check is the same for every CRC. The
+remainder is added to the first 24 bits of the next word before the step,
+because a register that starts from R gives the same result as a zero register
+fed with R ahead of the data. Each step matrix is then taken over 64 data bits
+instead of 88 terms. The packer rotates each 64-bit chunk in three radix-4
+stages under one-hot selects.
+
 Area
 ----
 
@@ -221,13 +238,20 @@ Unit                 Budget   Alone     In block  Largest items
 ``sop_ldpc_harq``    3,000    13,081    12,962    four 192-bit pipeline stages,
                                                   forwarding, loader
 ``sop_ldpc_graph``   5,000    8,638     8,788     shift-value ROM of 36,936 bits
-``sop_ldpc_core``    4,000    8,477     8,457     APP write-port select (3,072),
+``sop_ldpc_core``    4,000    6,798     8,457     APP write-port select (3,072),
                                                   readout and loader registers
-``sop_ldpc_output``  3,000    6,062     5,942     three 64-bit CRC steps, rotator
+``sop_ldpc_output``  3,000    5,775     5,942     three 64-bit CRC steps (1,129),
+                                                  result queue, rotator
 ``sop_ldpc_host``    5,000    5,997     5,279     setup registers, counters
 ``sop_ldpc_top``     0        ---       970       wiring buffers
 total                160,000            247,128   173 macros
 ==================== ======== ========= ========= =====================================
+
+The alone figures of the core and the output unit come from each unit
+synthesized alone after the rotation table moved into a macro and the CRC
+and rotator changes above. Before them the same setup gave 8,476 and 6,062
+cells. Their in-block figures predate these changes, and the rotation table
+adds one macro to the block.
 
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
@@ -265,8 +289,8 @@ output buffers      2 x 132 x 64 bits                  1RW    2 fakeram_256x64
 transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x64
                     double-buffered
 first-touch bits    792 bits                           1R1W   1 fakeregfile_64x64
+rotation table      68 x 9 bits                        1R1W   1 fakeregfile_128x64
 base-graph ROM,     constants and flops                       none
-rotation table,
 scoreboard
 =================== ================================== ====== =========================
 
