@@ -238,7 +238,7 @@ Unit                 Budget   Alone     In block  Largest items
 ``sop_ldpc_harq``    3,000    13,081    12,962    four 192-bit pipeline stages,
                                                   forwarding, loader
 ``sop_ldpc_graph``   5,000    8,638     8,788     shift-value ROM of 36,936 bits
-``sop_ldpc_core``    4,000    6,798     8,457     APP write-port select (3,072),
+``sop_ldpc_core``    4,000    6,799     8,457     APP write-port select (3,072),
                                                   readout and loader registers
 ``sop_ldpc_output``  3,000    5,775     5,942     three 64-bit CRC steps (1,129),
                                                   result queue, rotator
@@ -249,7 +249,7 @@ total                160,000            247,128   173 macros
 
 The alone figures of the core and the output unit come from each unit
 synthesized alone after the rotation table moved into a macro and the CRC
-and rotator changes above. Before them the same setup gave 8,476 and 6,062
+and rotator changes above. Before them the same setup gave 8,477 and 6,062
 cells. Their in-block figures predate these changes, and the rotation table
 adds one macro to the block.
 
@@ -270,7 +270,7 @@ The whole block meets 3,125 ps at the slow corner before layout with +391 ps
 project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
 compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
-network has +1,544 ps, the core +798 ps, the host +828 ps.
+network has +1,544 ps, the core +784 ps, the host +828 ps.
 
 Storage map
 -----------
