@@ -17,16 +17,17 @@ module sop_ldpc_shift
 
   // Lanes below the wrap point (z - delta) take lane i + delta and the lanes from the wrap point
   // up to z take lane i + delta - z, so the rotation is built from two shifts without wrap-around
-  // and a merge. A stage moves by 0, 1 or 2 steps from one-hot selects held in flops, which the
-  // flow maps to one AO222 per bit, and a lane whose source would lie past the end of the vector
-  // keeps its own value because the merge never picks it. The last wrapped stage, a move by 0 or
-  // 1, is folded into the merge with its selects gated by the lane masks.
+  // and a merge. A stage moves by 0, 1 or 2 steps, and a lane whose source would lie past the end
+  // of the vector keeps its own value because the merge never picks it. The last wrapped stage,
+  // a move by 0 or 1, is folded into the merge with its selects gated by the lane masks.
   localparam int STAGES = 6;
   localparam int DIGITS = 3;
   localparam int DIRECT_STEP[STAGES] = '{1, 3, 9, 27, 81, 243};
   localparam int WRAPPED_STEP[STAGES] = '{1, 2, 6, 18, 54, 162};
-  localparam int VECTOR_W = LANES * APP_W;
+  localparam int SELECT_W = 2 * STAGES * DIGITS;
 
+  // Every group of lanes has its own copy of the select flops, and every lane is its own block
+  // in synthesis, so no select net carries more than a group of lanes and needs no buffer tree.
   typedef logic [LANES-1:0][APP_W-1:0] vector_t;
   typedef logic [STAGES-1:0][DIGITS-1:0] select_t;
 
@@ -53,14 +54,42 @@ module sop_ldpc_shift
     return select;
   endfunction
 
-  // lanes whose source one step away lies outside the vector
-  function automatic vector_t outside(int step, logic up);
-    vector_t lanes;
+  // direct stages of a lane whose source lies inside the vector, always the smallest steps
+  function automatic int direct_stages(int lane);
+    int count = 0;
 
-    for (int i = 0; i < LANES; i++) begin
-      lanes[i] = {APP_W{up ? i < step : i + step >= LANES}};
+    for (int k = 0; k < STAGES; k++) begin
+      if (lane + DIRECT_STEP[k] < LANES) count++;
     end
-    return lanes;
+    return count;
+  endfunction
+
+  // wrapped stages of a lane whose source lies inside the vector, from stage 1 up
+  function automatic int wrapped_stages(int lane);
+    int count = 0;
+
+    for (int k = 1; k < STAGES; k++) begin
+      if (lane >= WRAPPED_STEP[k]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [15:0] direct_twice(int lane);
+    logic [15:0] twice = '0;
+
+    for (int k = 0; k < STAGES; k++) begin
+      twice[k] = lane + 2 * DIRECT_STEP[k] < LANES;
+    end
+    return twice;
+  endfunction
+
+  function automatic logic [15:0] wrapped_twice(int lane);
+    logic [15:0] twice = '0;
+
+    for (int k = 1; k < STAGES; k++) begin
+      twice[k-1] = lane >= 2 * WRAPPED_STEP[k];
+    end
+    return twice;
   endfunction
 
   // input stage
@@ -68,12 +97,14 @@ module sop_ldpc_shift
   vector_t           data_r;
   logic    [Z_W-1:0] z_r;
   logic    [Z_W-1:0] wrap_r;
-  select_t           direct_select_r;
-  select_t           wrapped_select_r;
+  select_t           direct_select_nxt;
+  select_t           wrapped_select_nxt;
 
   logic    [Z_W-1:0] wrap;
 
-  assign wrap = i_z - i_delta;
+  assign wrap               = i_z - i_delta;
+  assign direct_select_nxt  = stage_select(i_delta, 1'b0);
+  assign wrapped_select_nxt = stage_select(wrap, 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,81 +115,26 @@ module sop_ldpc_shift
   end
 
   always_ff @(posedge i_clk) begin
-    data_r           <= i_data;
-    z_r              <= i_z;
-    wrap_r           <= wrap;
-    direct_select_r  <= stage_select(i_delta, 1'b0);
-    wrapped_select_r <= stage_select(wrap, 1'b1);
+    data_r <= i_data;
+    z_r    <= i_z;
+    wrap_r <= wrap;
   end
 
-  // direct lanes move down by delta
-  for (genvar k = 0; k < STAGES; k++) begin : g_direct
-    localparam int Step = DIRECT_STEP[k] * APP_W;
-    localparam vector_t Keep = outside(DIRECT_STEP[k], 1'b0);
+  // select copies
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    // the lanes of an upper group have no largest direct stage
+    /* verilator lint_off UNUSEDSIGNAL */
+    select_t direct_select_r;
+    select_t wrapped_select_r;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    vector_t in;
-    vector_t once;
-    vector_t twice;
-    vector_t moved;
-    vector_t out;
-
-    if (k == 0) begin : g_first
-      assign in = data_r;
-    end else begin : g_next
-      assign in = g_direct[k-1].out;
-    end
-
-    if (Step < VECTOR_W) begin : g_once
-      assign once = in >> Step;
-    end else begin : g_once_outside
-      assign once = '0;
-    end
-
-    if (2 * Step < VECTOR_W) begin : g_twice
-      assign twice = in >> (2 * Step);
-    end else begin : g_twice_outside
-      assign twice = '0;
-    end
-
-    assign moved = ({VECTOR_W{direct_select_r[k][0]}} & in)
-                 | ({VECTOR_W{direct_select_r[k][1]}} & once)
-                 | ({VECTOR_W{direct_select_r[k][2]}} & twice);
-    assign out = (in & Keep) | (moved & ~Keep);
-  end
-
-  // wrapped lanes move up by z - delta, the step of one last
-  for (genvar k = STAGES - 1; k > 0; k--) begin : g_wrapped
-    localparam int Step = WRAPPED_STEP[k] * APP_W;
-    localparam vector_t Keep = outside(WRAPPED_STEP[k], 1'b1);
-
-    vector_t in;
-    vector_t once;
-    vector_t twice;
-    vector_t moved;
-    vector_t out;
-
-    if (k == STAGES - 1) begin : g_first
-      assign in = data_r;
-    end else begin : g_next
-      assign in = g_wrapped[k+1].out;
-    end
-
-    if (Step < VECTOR_W) begin : g_once
-      assign once = in << Step;
-    end else begin : g_once_outside
-      assign once = '0;
-    end
-
-    if (2 * Step < VECTOR_W) begin : g_twice
-      assign twice = in << (2 * Step);
-    end else begin : g_twice_outside
-      assign twice = '0;
-    end
-
-    assign moved = ({VECTOR_W{wrapped_select_r[k][0]}} & in)
-                 | ({VECTOR_W{wrapped_select_r[k][1]}} & once)
-                 | ({VECTOR_W{wrapped_select_r[k][2]}} & twice);
-    assign out = (in & Keep) | (moved & ~Keep);
+    sop_ldpc_shift_hold #(
+        .WIDTH(SELECT_W)
+    ) u_hold (
+        .i_clk (i_clk),
+        .i_data({direct_select_nxt, wrapped_select_nxt}),
+        .o_data({direct_select_r, wrapped_select_r})
+    );
   end
 
   // lane masks from compares split at 32 lanes, shared by every lane
@@ -190,35 +166,112 @@ module sop_ldpc_shift
     end
   end
 
-  // merge
-  vector_t direct;
-  vector_t wrapped;
+  // lanes
   vector_t merged;
 
-  assign direct  = g_direct[STAGES-1].out;
-  assign wrapped = g_wrapped[1].out;
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    localparam int DirectStages = direct_stages(i);
+    localparam int WrappedStages = wrapped_stages(i);
+    localparam int DirectPorts = DirectStages > 0 ? DirectStages : 1;
+    localparam int WrappedPorts = WrappedStages > 0 ? WrappedStages : 1;
 
-  for (genvar i = 0; i < LANES; i++) begin : g_merge
-    logic direct_lane;
-    logic below_z;
-    logic wrapped_lane;
-    logic wrapped_stay;
+    logic [ DirectPorts-1:0][DIGITS-1:0]            direct_select;
+    logic [ DirectPorts-1:0][       1:0][APP_W-1:0] direct_source;
+    // stage outputs that no other lane reads, near the ends of the vector
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ DirectPorts-1:0][ APP_W-1:0]            direct;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WrappedPorts-1:0][DIGITS-1:0]            wrapped_select;
+    logic [WrappedPorts-1:0][       1:0][APP_W-1:0] wrapped_source;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WrappedPorts-1:0][ APP_W-1:0]            wrapped;
+    logic [       APP_W-1:0]                        wrapped_final;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [       APP_W-1:0]                        wrapped_below;
 
-    assign direct_lane = wrap_part_above[i/PART] || wrap_part_at[i/PART] && wrap_low_above[i%PART];
-    assign below_z = z_part_above[i/PART] || z_part_at[i/PART] && z_low_above[i%PART];
-    assign wrapped_lane = below_z && !direct_lane;
-    assign wrapped_stay = wrapped_lane && wrapped_select_r[0][0];
+    // direct sources, the output of the source lane's last stage at or before the previous one
+    for (genvar k = 0; k < DirectPorts; k++) begin : g_direct
+      if (k < DirectStages) begin : g_stage
+        assign direct_select[k] = g_group[i/GROUP_LANES].direct_select_r[k];
+
+        for (genvar t = 1; t <= 2; t++) begin : g_source
+          localparam int Source = i + t * DIRECT_STEP[k];
+
+          if (Source >= LANES) begin : g_outside
+            assign direct_source[k][t-1] = '0;
+          end else if (k == 0 || direct_stages(Source) == 0) begin : g_input
+            assign direct_source[k][t-1] = data_r[Source];
+          end else if (direct_stages(Source) >= k) begin : g_previous
+            assign direct_source[k][t-1] = g_lane[Source].direct[k-1];
+          end else begin : g_last
+            assign direct_source[k][t-1] = g_lane[Source].direct[direct_stages(Source)-1];
+          end
+        end
+      end else begin : g_none
+        assign direct_select[k] = '0;
+        assign direct_source[k] = '0;
+      end
+    end
+
+    // wrapped sources, the output of the source lane after the stages above this one
+    for (genvar r = 0; r < WrappedPorts; r++) begin : g_wrapped
+      if (r < WrappedStages) begin : g_stage
+        assign wrapped_select[r] = g_group[i/GROUP_LANES].wrapped_select_r[r+1];
+
+        for (genvar t = 1; t <= 2; t++) begin : g_source
+          localparam int Source = i - t * WRAPPED_STEP[r+1];
+
+          if (Source < 0) begin : g_outside
+            assign wrapped_source[r][t-1] = '0;
+          end else if (wrapped_stages(Source) <= r + 1) begin : g_input
+            assign wrapped_source[r][t-1] = data_r[Source];
+          end else begin : g_previous
+            assign wrapped_source[r][t-1] = g_lane[Source].wrapped[r+1];
+          end
+        end
+      end else begin : g_none
+        assign wrapped_select[r] = '0;
+        assign wrapped_source[r] = '0;
+      end
+    end
+
+    if (WrappedStages > 0) begin : g_final
+      assign wrapped_final = wrapped[0];
+    end else begin : g_final_input
+      assign wrapped_final = data_r[i];
+    end
 
     if (i == 0) begin : g_bottom
-      assign merged[i] = ({APP_W{direct_lane}} & direct[i]) | ({APP_W{wrapped_stay}} & wrapped[i]);
+      assign wrapped_below = '0;
     end else begin : g_upper
-      logic wrapped_step;
-
-      assign wrapped_step = wrapped_lane && wrapped_select_r[0][1];
-      assign merged[i] = ({APP_W{direct_lane}} & direct[i])
-                       | ({APP_W{wrapped_stay}} & wrapped[i])
-                       | ({APP_W{wrapped_step}} & wrapped[i-1]);
+      assign wrapped_below = g_lane[i-1].wrapped_final;
     end
+
+    sop_ldpc_shift_lane #(
+        .DIRECT_STAGES (DirectStages),
+        .DIRECT_TWICE  (direct_twice(i)),
+        .WRAPPED_STAGES(WrappedStages),
+        .WRAPPED_TWICE (wrapped_twice(i)),
+        .BOTTOM        (i == 0)
+    ) u_lane (
+        .i_data          (data_r[i]),
+        .i_direct_select (direct_select),
+        .i_direct_source (direct_source),
+        .o_direct        (direct),
+        .i_wrapped_select(wrapped_select),
+        .i_wrapped_source(wrapped_source),
+        .o_wrapped       (wrapped),
+        .i_wrapped_below (wrapped_below),
+        .i_wrap_above    (wrap_part_above[i/PART]),
+        .i_wrap_at       (wrap_part_at[i/PART]),
+        .i_wrap_low      (wrap_low_above[i%PART]),
+        .i_z_above       (z_part_above[i/PART]),
+        .i_z_at          (z_part_at[i/PART]),
+        .i_z_low         (z_low_above[i%PART]),
+        .i_wrapped_stay  (g_group[i/GROUP_LANES].wrapped_select_r[0][0]),
+        .i_wrapped_step  (g_group[i/GROUP_LANES].wrapped_select_r[0][1]),
+        .o_data          (merged[i])
+    );
   end
 
   // output stage

@@ -20,7 +20,8 @@ fi
 build_one() {
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tb_shift $2 \
-    -Mdir "$build/$1" -o sim rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_shift.sv \
+    -Mdir "$build/$1" -o sim rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_shift_hold.sv \
+    rtl/ldpc/sop_ldpc_shift_lane.sv rtl/ldpc/sop_ldpc_shift.sv \
     dv/ldpc/unit/shift/tb_shift.sv >"$build/$1.log" 2>&1
 }
 
