@@ -175,24 +175,32 @@ module sop_ldpc_shift
     localparam int DirectPorts = DirectStages > 0 ? DirectStages : 1;
     localparam int WrappedPorts = WrappedStages > 0 ? WrappedStages : 1;
 
+    logic [ DirectPorts-1:0][ APP_W-1:0]            direct_own;
     logic [ DirectPorts-1:0][DIGITS-1:0]            direct_select;
     logic [ DirectPorts-1:0][       1:0][APP_W-1:0] direct_source;
     // stage outputs that no other lane reads, near the ends of the vector
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ DirectPorts-1:0][ APP_W-1:0]            direct;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [WrappedPorts-1:0][ APP_W-1:0]            wrapped_own;
     logic [WrappedPorts-1:0][DIGITS-1:0]            wrapped_select;
     logic [WrappedPorts-1:0][       1:0][APP_W-1:0] wrapped_source;
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WrappedPorts-1:0][ APP_W-1:0]            wrapped;
     logic [       APP_W-1:0]                        wrapped_final;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [       APP_W-1:0]                        direct_final;
     logic [       APP_W-1:0]                        wrapped_below;
 
     // direct sources, the output of the source lane's last stage at or before the previous one
     for (genvar k = 0; k < DirectPorts; k++) begin : g_direct
       if (k < DirectStages) begin : g_stage
         assign direct_select[k] = g_group[i/GROUP_LANES].direct_select_r[k];
+        if (k == 0) begin : g_own_input
+          assign direct_own[k] = data_r[i];
+        end else begin : g_own_previous
+          assign direct_own[k] = direct[k-1];
+        end
 
         for (genvar t = 1; t <= 2; t++) begin : g_source
           localparam int Source = i + t * DIRECT_STEP[k];
@@ -208,6 +216,7 @@ module sop_ldpc_shift
           end
         end
       end else begin : g_none
+        assign direct_own[k]    = '0;
         assign direct_select[k] = '0;
         assign direct_source[k] = '0;
       end
@@ -217,6 +226,11 @@ module sop_ldpc_shift
     for (genvar r = 0; r < WrappedPorts; r++) begin : g_wrapped
       if (r < WrappedStages) begin : g_stage
         assign wrapped_select[r] = g_group[i/GROUP_LANES].wrapped_select_r[r+1];
+        if (r == WrappedStages - 1) begin : g_own_input
+          assign wrapped_own[r] = data_r[i];
+        end else begin : g_own_previous
+          assign wrapped_own[r] = wrapped[r+1];
+        end
 
         for (genvar t = 1; t <= 2; t++) begin : g_source
           localparam int Source = i - t * WRAPPED_STEP[r+1];
@@ -230,9 +244,16 @@ module sop_ldpc_shift
           end
         end
       end else begin : g_none
+        assign wrapped_own[r]    = '0;
         assign wrapped_select[r] = '0;
         assign wrapped_source[r] = '0;
       end
+    end
+
+    if (DirectStages > 0) begin : g_direct_final
+      assign direct_final = direct[DirectStages-1];
+    end else begin : g_direct_final_input
+      assign direct_final = data_r[i];
     end
 
     if (WrappedStages > 0) begin : g_final
@@ -254,13 +275,16 @@ module sop_ldpc_shift
         .WRAPPED_TWICE (wrapped_twice(i)),
         .BOTTOM        (i == 0)
     ) u_lane (
-        .i_data          (data_r[i]),
+        .i_direct_own    (direct_own),
         .i_direct_select (direct_select),
         .i_direct_source (direct_source),
         .o_direct        (direct),
+        .i_wrapped_own   (wrapped_own),
         .i_wrapped_select(wrapped_select),
         .i_wrapped_source(wrapped_source),
         .o_wrapped       (wrapped),
+        .i_direct_final  (direct_final),
+        .i_wrapped_final (wrapped_final),
         .i_wrapped_below (wrapped_below),
         .i_wrap_above    (wrap_part_above[i/PART]),
         .i_wrap_at       (wrap_part_at[i/PART]),

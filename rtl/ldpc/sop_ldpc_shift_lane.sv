@@ -1,5 +1,7 @@
 // Kept as its own block in synthesis, so that a select fans out to the eight bits of one lane
-// and the flow adds no buffers, and each stage maps to one AO222 or AO22 a bit.
+// and the flow adds no buffers. The value a stage keeps comes in through a port, wired outside
+// to the output of the stage before, because the mapper splits every stage of a chain that
+// runs inside the block into two cells to shorten it.
 // A lane near either end of the vector has fewer stages, or no step into it from below, and
 // leaves the selects and sources of the missing ones unread.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -15,13 +17,16 @@ module sop_ldpc_shift_lane
     localparam int          DIRECT_PORTS   = DIRECT_STAGES > 0 ? DIRECT_STAGES : 1,
     localparam int          WRAPPED_PORTS  = WRAPPED_STAGES > 0 ? WRAPPED_STAGES : 1
 ) (
-    input  logic [        APP_W-1:0]                       i_data,
+    input  logic [ DIRECT_PORTS-1:0][APP_W-1:0]            i_direct_own,
     input  logic [ DIRECT_PORTS-1:0][      2:0]            i_direct_select,
     input  logic [ DIRECT_PORTS-1:0][      1:0][APP_W-1:0] i_direct_source,
     output logic [ DIRECT_PORTS-1:0][APP_W-1:0]            o_direct,
+    input  logic [WRAPPED_PORTS-1:0][APP_W-1:0]            i_wrapped_own,
     input  logic [WRAPPED_PORTS-1:0][      2:0]            i_wrapped_select,
     input  logic [WRAPPED_PORTS-1:0][      1:0][APP_W-1:0] i_wrapped_source,
     output logic [WRAPPED_PORTS-1:0][APP_W-1:0]            o_wrapped,
+    input  logic [        APP_W-1:0]                       i_direct_final,
+    input  logic [        APP_W-1:0]                       i_wrapped_final,
     input  logic [        APP_W-1:0]                       i_wrapped_below,
     input  logic                                           i_wrap_above,
     input  logic                                           i_wrap_at,
@@ -45,44 +50,25 @@ module sop_ldpc_shift_lane
     return result;
   endfunction
 
-  // direct lanes, smallest step first
-  logic [APP_W-1:0] direct;
-
-  if (DIRECT_STAGES > 0) begin : g_direct
-    for (genvar k = 0; k < DIRECT_STAGES; k++) begin : g_stage
-      if (k == 0) begin : g_first
-        assign o_direct[k] = stage(i_direct_select[k], i_data, i_direct_source[k], DIRECT_TWICE[k]);
-      end else begin : g_next
-        assign o_direct[k] = stage(
-            i_direct_select[k], o_direct[k-1], i_direct_source[k], DIRECT_TWICE[k]
-        );
-      end
+  // stages
+  for (genvar k = 0; k < DIRECT_PORTS; k++) begin : g_direct
+    if (k < DIRECT_STAGES) begin : g_stage
+      assign o_direct[k] = stage(
+          i_direct_select[k], i_direct_own[k], i_direct_source[k], DIRECT_TWICE[k]
+      );
+    end else begin : g_none
+      assign o_direct[k] = '0;
     end
-    assign direct = o_direct[DIRECT_STAGES-1];
-  end else begin : g_direct_none
-    assign o_direct = '0;
-    assign direct   = i_data;
   end
 
-  // wrapped lanes, largest step first
-  logic [APP_W-1:0] wrapped;
-
-  if (WRAPPED_STAGES > 0) begin : g_wrapped
-    for (genvar r = WRAPPED_STAGES - 1; r >= 0; r--) begin : g_stage
-      if (r == WRAPPED_STAGES - 1) begin : g_first
-        assign o_wrapped[r] = stage(
-            i_wrapped_select[r], i_data, i_wrapped_source[r], WRAPPED_TWICE[r]
-        );
-      end else begin : g_next
-        assign o_wrapped[r] = stage(
-            i_wrapped_select[r], o_wrapped[r+1], i_wrapped_source[r], WRAPPED_TWICE[r]
-        );
-      end
+  for (genvar r = 0; r < WRAPPED_PORTS; r++) begin : g_wrapped
+    if (r < WRAPPED_STAGES) begin : g_stage
+      assign o_wrapped[r] = stage(
+          i_wrapped_select[r], i_wrapped_own[r], i_wrapped_source[r], WRAPPED_TWICE[r]
+      );
+    end else begin : g_none
+      assign o_wrapped[r] = '0;
     end
-    assign wrapped = o_wrapped[0];
-  end else begin : g_wrapped_none
-    assign o_wrapped = '0;
-    assign wrapped   = i_data;
   end
 
   // merge
@@ -97,13 +83,13 @@ module sop_ldpc_shift_lane
   assign wrapped_stay = wrapped_lane && i_wrapped_stay;
 
   if (BOTTOM) begin : g_bottom
-    assign o_data = ({APP_W{direct_lane}} & direct) | ({APP_W{wrapped_stay}} & wrapped);
+    assign o_data = ({APP_W{direct_lane}} & i_direct_final) | ({APP_W{wrapped_stay}} & i_wrapped_final);
   end else begin : g_upper
     logic wrapped_step;
 
     assign wrapped_step = wrapped_lane && i_wrapped_step;
-    assign o_data = ({APP_W{direct_lane}} & direct)
-                  | ({APP_W{wrapped_stay}} & wrapped)
+    assign o_data = ({APP_W{direct_lane}} & i_direct_final)
+                  | ({APP_W{wrapped_stay}} & i_wrapped_final)
                   | ({APP_W{wrapped_step}} & i_wrapped_below);
   end
 
