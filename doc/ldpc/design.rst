@@ -215,8 +215,8 @@ Unit                 Budget   Alone     In block  Largest items
 ==================== ======== ========= ========= =====================================
 ``sop_ldpc_lanes``   87,000   313 a     139,365   73 flops a lane, V2C arithmetic,
                               lane                FIFO and edge-sign read selects
-``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
-                                                  6,198 flops
+``sop_ldpc_shift``   50,000   44,019    52,327    24,912 AO222, 10,163 AO22,
+                                                  6,596 flops, 462 buffers
 ``sop_ldpc_ratercv`` 3,000    13,360    13,038    768 staging flops, run rotator
 ``sop_ldpc_harq``    3,000    13,081    12,962    four 192-bit pipeline stages,
                                                   forwarding, loader
@@ -238,6 +238,20 @@ a power of three under one-hot selects held in flops, which map to one AO222
 per bit. Placing the first register between stage groups instead of at the
 input doubled the count (111,572 cells).
 
+In that form synthesized flat, ABC placed about one buffer for every nine
+select pins, 10,391 of 52,170 cells alone, because it limits a net to ten
+loads. Every lane is therefore its own block (``sop_ldpc_shift_lane``, kept
+in synthesis), and every group of 32 lanes has its own copy of the select
+flops (``sop_ldpc_shift_hold``). Inside a lane block a select drives the
+eight bits of the lane, and outside the blocks the 256 pins of a group hang
+on one flop, so neither side gets a buffer tree. The value that a stage
+keeps enters the lane block through a port wired to the output of the stage
+before, because ABC splits every stage of a chain that runs inside the block
+into an AO22 and an AO21 to shorten it (80,610 cells). The Alone figure of
+the table is the unit synthesized alone at LANES = 384 in this form, with
++560 ps at the slow corner. The In block figure was measured before the
+change.
+
 Timing
 ------
 
@@ -246,7 +260,7 @@ The whole block meets 3,125 ps at the slow corner before layout with +391 ps
 project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margins are the lanes' V cycle (APP in, V2C add, magnitude, scale and
 compare, +436 ps at 32 lanes) and the HARQ pipeline (+707 ps). The shift
-network has +1,544 ps, the core +798 ps, the host +828 ps.
+network has +560 ps alone, the core +798 ps, the host +828 ps.
 
 Storage map
 -----------
