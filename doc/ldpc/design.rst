@@ -244,7 +244,8 @@ loads. Every lane is therefore its own block (``sop_ldpc_shift_lane``, kept
 in synthesis), and every group of 32 lanes has its own copy of the select
 flops (``sop_ldpc_shift_hold``). Inside a lane block a select drives the
 eight bits of the lane, and outside the blocks the 256 pins of a group hang
-on one flop, so neither side gets a buffer tree. The value that a stage
+on one flop, so synthesis adds no buffer tree on either side. Layout will
+still buffer the group nets where their placement needs it. The value that a stage
 keeps enters the lane block through a port wired to the output of the stage
 before, because ABC splits every stage of a chain that runs inside the block
 into an AO22 and an AO21 to shorten it (80,610 cells). The Alone figure of
