@@ -26,8 +26,6 @@ module sop_ldpc_shift
   localparam int WRAPPED_STEP[STAGES] = '{1, 2, 6, 18, 54, 162};
   localparam int SELECT_W = 2 * STAGES * DIGITS;
 
-  // Every group of lanes has its own copy of the select flops, and every lane is its own block
-  // in synthesis, so no select net carries more than a group of lanes and needs no buffer tree.
   typedef logic [LANES-1:0][APP_W-1:0] vector_t;
   typedef logic [STAGES-1:0][DIGITS-1:0] select_t;
 
@@ -120,7 +118,8 @@ module sop_ldpc_shift
     wrap_r <= wrap;
   end
 
-  // select copies
+  // Every group of lanes has its own copy of the select flops and every lane is its own block in
+  // synthesis, so a select net carries at most one group and synthesis puts no buffer tree on it.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     // the lanes of an upper group have no largest direct stage
     /* verilator lint_off UNUSEDSIGNAL */
