@@ -252,8 +252,8 @@ Unit                 Budget   Alone     In block  Largest items
 ==================== ======== ========= ========= =====================================
 ``sop_ldpc_lanes``   87,000   338 a     139,365   81 flops a lane, V2C and APP_new
                               lane                arithmetic, min tracking
-``sop_ldpc_shift``   50,000   52,272    52,327    27,030 AO222, 10,570 select buffers,
-                                                  6,198 flops
+``sop_ldpc_shift``   50,000   44,019    52,327    24,912 AO222, 10,163 AO22,
+                                                  6,596 flops, 462 buffers
 ``sop_ldpc_ratercv`` 3,000    8,041     13,038    1,152 staging and run flops,
                                                   cursors, run rotator
 ``sop_ldpc_harq``    3,000    10,156    12,962    three 192-bit pipeline stages,
@@ -292,6 +292,21 @@ a power of three under one-hot selects held in flops, which map to one AO222
 per bit. Placing the first register between stage groups instead of at the
 input doubled the count (111,572 cells).
 
+In that form synthesized flat, ABC placed about one buffer for every nine
+select pins, 10,391 of 52,170 cells alone, because it limits a net to ten
+loads. Every lane is therefore its own block (``sop_ldpc_shift_lane``, kept
+in synthesis), and every group of 32 lanes has its own copy of the select
+flops (``sop_ldpc_shift_hold``). Inside a lane block a select drives the
+eight bits of the lane, and outside the blocks the 256 pins of a group hang
+on one flop, so synthesis adds no buffer tree on either side. Layout will
+still buffer the group nets where their placement needs it. The value that a stage
+keeps enters the lane block through a port wired to the output of the stage
+before, because ABC splits every stage of a chain that runs inside the block
+into an AO22 and an AO21 to shorten it (80,610 cells). The Alone figure of
+the table is the unit synthesized alone at LANES = 384 in this form, with
++560 ps at the slow corner. The In block figure was measured before the
+change.
+
 Timing
 ------
 
@@ -301,7 +316,7 @@ project's SDC, which cuts the pins between units at 1,500 ps. The
 smallest margin is the lanes' V cycle (APP in, V2C add, magnitude, scale and
 compare, +350 ps at 32 lanes). The core has +784 ps, the host +828 ps, the
 HARQ unit +970 ps (read data through the adders into the bank write data),
-the rate recovery +1,037 ps and the shift network +1,544 ps.
+the rate recovery +1,037 ps and the shift network +560 ps (the last three alone).
 
 Storage map
 -----------

@@ -26,5 +26,7 @@ rtl/ldpc/sop_ldpc_output_crc.sv
 rtl/ldpc/sop_ldpc_ratercv.sv
 rtl/ldpc/sop_ldpc_ratercv_request.sv
 rtl/ldpc/sop_ldpc_ratercv_transpose.sv
+rtl/ldpc/sop_ldpc_shift_hold.sv
+rtl/ldpc/sop_ldpc_shift_lane.sv
 rtl/ldpc/sop_ldpc_shift.sv
 rtl/ldpc/sop_ldpc_top.sv
