@@ -135,8 +135,8 @@ Cycle   Work
 I       The core takes the edge from the graph unit if its column is not
         marked in the scoreboard, computes delta, issues the APP read, marks
         the column and passes the edge to the lanes.
-I+1     The read data leaves the macro and enters the shifter.
-I+2     Shifter register between the two halves of the network.
+I+1     The read data leaves the macro into the shifter's input register.
+I+2     The shift stages rotate the vector into the shifter's output register.
 V = I+3 The shifted vector reaches the lanes: V2C, min tracking, parity and
         the V2C FIFO push. The old V2C sign and the old record were read
         ahead of V.
