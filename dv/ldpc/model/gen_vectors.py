@@ -26,7 +26,8 @@ Keys of a cb line, with their defaults:
     llr         noiseless (+8 for a 0 bit, -8 for a 1 bit), snr:DB (AWGN at Es/N0 = DB
                 through the testbench demapper), random (uniform in [-32, 31]) or
                 saturate (mixed signs of magnitude 28 to 32) (noiseless)
-    data        new, or same to send the payload of the CB before (new)
+    data        new, same to send the payload of the CB before, or a name; the first CB
+                with a name draws its payload and later CBs with that name send it (new)
     tlast       early:B or late:B moves TLAST B beats before or after its place
     tag         first tag of the line (the CB's position in the file)
     expect      pass, fail, nostop (fail after the iteration limit), bad or length;
@@ -199,6 +200,7 @@ def generate(case, lanes, seed):
     syncs = []
     occurrences = {}
     payload = None
+    named = {}
     for number, kind, fields in statements:
         if kind == "sync":
             syncs.append(len(entries))
@@ -211,8 +213,16 @@ def generate(case, lanes, seed):
             if entry.kind not in ("noiseless", "random", "saturate") and not entry.kind.startswith("snr:"):
                 raise ValueError(f"{case}:{number}: unknown llr {entry.kind}")
             if needs_code(entry, lanes):
-                if fields.get("data") != "same" or payload is None:
-                    payload = entry.rng.integers(0, 2, entry.desc.kp - model.CRC_LENGTHS[entry.desc.crc])
+                data = fields.get("data", "new")
+                bits = entry.desc.kp - model.CRC_LENGTHS[entry.desc.crc]
+                if data in named:
+                    payload = named[data]
+                    if len(payload) != bits:
+                        raise ValueError(f"{case}:{number}: payload {data} has {len(payload)} bits, the CB takes {bits}")
+                elif data != "same" or payload is None:
+                    payload = entry.rng.integers(0, 2, bits)
+                    if data not in ("new", "same"):
+                        named[data] = payload
                 entry.payload = payload
             entries.append(entry)
 
