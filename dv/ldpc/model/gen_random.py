@@ -18,7 +18,23 @@ import ldpc_model as model  # noqa: E402
 
 CRC_NAMES = ("none", "16", "24A", "24B")
 QMS = (2, 4, 6, 8)
-REJECTIONS = ("z_size", "z_lanes", "kp_large", "kp_small", "qm", "e_zero", "e_odd", "e_large", "ncb_small", "ncb_large", "ncb_short", "layers_small", "layers_large", "iter", "region")
+REJECTIONS = (
+    "z_size",
+    "z_lanes",
+    "kp_large",
+    "kp_small",
+    "qm",
+    "e_zero",
+    "e_odd",
+    "e_large",
+    "ncb_small",
+    "ncb_large",
+    "ncb_short",
+    "layers_small",
+    "layers_large",
+    "iter",
+    "region",
+)
 
 
 class Process:
