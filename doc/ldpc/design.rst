@@ -102,6 +102,21 @@ the first request writes zeros in its other lanes. The combine is done when
 the last request is written and zero fill has passed every word of the region.
 The loader has priority over combining, which has priority over zero fill.
 
+The first-touch bits are kept 32 words to a row of their macro. A request
+looks its word up in the cycle it reads its bank, and the answer arrives with
+the bank data. A set waits in one of two pending entries until the macro's
+write port finds its row not being read, and every lookup sees the pending
+entries as well, so requests one or two cycles apart to words of one row see
+each other's sets. A valid bit per row, cleared at the combine start, makes a
+row not written since then read as zeros, which clears the region without
+writing the macro. Zero fill loads one row at a time into its own scan
+register, merges into it every set of that row and its own writes, and offers
+the lowest open word of each bank parity. A request's write takes its bank in
+the cycle after the read or in the cycle after that, and the bank is busy in
+both, so no zero write can follow the write of a touched word. A zero write
+ahead of the first request is harmless, because that request writes zeros in
+its other lanes.
+
 Decode pipeline
 ---------------
 
@@ -122,7 +137,11 @@ the cycle of the APP read. A write-back to that column in the same cycle
 suppresses the table read, because the macro returns undefined data for a read
 and a write of one address, and its shift is taken from a bypass register
 instead. The clear at decode start resets one written bit per column, and a
-column whose bit is clear reads as r_c = 0.
+column whose bit is clear reads as r_c = 0. The bypass takes precedence over
+the written bit, which is taken in the cycle of the APP read. The clear acts
+in the cycle after the decode start, ahead of the first issue. An assertion
+in the core compares the selected r_c of every read with a flop copy of the
+table.
 
 Cycle by cycle
 ~~~~~~~~~~~~~~
@@ -168,8 +187,10 @@ the cycle after that V.
 
 The minima are kept already scaled to floor(3m/4), which keeps their order, so
 one scaler per lane serves both C2V_old and C2V_new. A layer's record is
-written at its first write-back cycle that no record read blocks, which the
-row degree of at least three guarantees within the layer. The V2C FIFO has 64
+written from the head set in the cycle after one of the layer's phase-2 edges
+(P+1), the first such cycle that no record read takes. At most two layers can
+start during the phase 2 of one layer, so the row degree of at least three
+guarantees a free cycle. The V2C FIFO has 64
 entries and holds three layers of degree 19. The edge signs are kept in three
 banks of 128 edges, selected by a registered one-hot bank and an and-or per
 lane. The lanes are built in groups of 32 with one register copy of the lane

@@ -165,3 +165,75 @@ budget, and found no fault in them. Its findings are below.
      - minor
      - One sentence each in the specification, as the host behaves.
      - ``ldpc_regs``, ``ldpc_result_stall``
+
+Review of the area changes
+--------------------------
+
+The second attempt at the area target changed the HARQ write-back, the lanes'
+record sets, the rotation table, the shift network and the output CRC. The
+design manual with these changes was given, with the requirements and the
+specification, to a third reviewer who had not read the RTL. The review
+worked through back-to-back combine requests to one word and to alternating
+banks, a load starting in the middle of a combine, one to three layers in
+flight with layers of degree 3, an abandoned phase 1, reads and write-backs of
+one column in the same and in adjacent cycles, the CRC fold, the loop depth
+and the bound B, and found no fault in them. Its findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D9
+     - The manual gave no rule for reading, setting and clearing the
+       first-touch bits, which share macro rows. Words 10, 11 and 12 of one
+       row requested in three successive cycles, or a word that zero fill
+       picks just after its first request, would go wrong if a set reached
+       the macro late or collided with a read.
+     - serious (manual only)
+     - The manual now gives the rule as built: pending sets seen by every
+       lookup, a valid bit per row cleared at the combine start, and zero fill
+       with its own scan row that merges the sets. An assertion forbids a
+       read and a write of one row in one cycle.
+     - ``ldpc_unit_combine``, ``ldpc_harq``, ``ldpc_random_3``, ``_4``, ``_6``
+       (new data at Z = 2 to 64 against the model)
+   * - D10
+     - If the written bit of a column were applied to the bypassed shift, a
+       column written at W = 120 and read at 121 in the first iteration would
+       read r_c = 0, and if the clear at decode start came after the first
+       table read, the first edge would see the previous CB's r_c.
+     - minor (manual only)
+     - The manual states that the bypass takes precedence, that the written
+       bit is taken in the cycle of the read, and that the clear precedes the
+       first issue. An assertion in the core compares every read's r_c with a
+       flop copy of the table.
+     - the core assertion in ``ldpc_unit_core`` and every ``ldpc_`` top-level
+       test
+   * - D11
+     - The manual used write-back both for the phase-2 edge and for W, so the
+       record write of a layer of degree 3 could be read as taking the
+       previous layer's minima.
+     - minor (manual only)
+     - The manual states that the record is written from the head set in a
+       cycle P+1 of one of the layer's own phase-2 edges.
+     - ``ldpc_unit_lanes`` (degree-3 layers behind long ones),
+       ``ldpc_noiseless`` (BG2)
+   * - D12
+     - The area table gave 173 macros where the storage map added up to 171
+       before the rotation table moved into a macro and 172 after it.
+     - minor
+     - The storage map and the table now give the macros that the block
+       synthesis reports.
+     - ``make synth BLOCK=ldpc``
+   * - D13
+     - The timing section stated the slack of a block synthesis that
+       predates the changes, which add logic to the issue cycle (rotation
+       select) and to the HARQ write data.
+     - minor
+     - The whole block was synthesized again after the changes, and the
+       timing section gives that run.
+     - ``make synth BLOCK=ldpc``

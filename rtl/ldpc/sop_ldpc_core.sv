@@ -639,6 +639,21 @@ module sop_ldpc_core
   assign o_hd_last  = hd_last_r;
 
 `ifndef SYNTHESIS
+  // rotation table against a flop copy of it
+  logic [COLS-1:0][Z_W-1:0] rotation_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || dec_start) begin
+      rotation_copy_r <= '0;
+    end else if (wb_live) begin
+      rotation_copy_r[wb.col] <= wb.shift;
+    end
+  end
+
+  a_rotation_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      app_rd_en |-> rotation_sel == rotation_copy_r[app_rd_addr]);
+
   // scoreboard
   a_read_unmarked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
