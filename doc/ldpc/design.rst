@@ -263,46 +263,48 @@ Area
 
 The plan budgeted 160,000 standard cells outside macros at LANES = 384, with
 the lanes and the shift network carrying most of it. Each unit was
-synthesized alone with the project's flow settings (``SYNTH_ARGS = -noabc``)
-as soon as it worked, and ``make synth BLOCK=ldpc`` then synthesized the whole
-block at LANES = 384. The table gives both. The block misses its area target
-of 165,000 cells (README, known issues).
+synthesized alone with the project's flow settings (``SYNTH_ARGS = -noabc``),
+and ``make synth BLOCK=ldpc`` synthesized the whole block at LANES = 384. The
+table gives both, after a second round of area work on every unit but the
+graph and the host. The block misses its area target of 165,000 cells
+(README, known issues). The first round gave 247,128 cells in the block.
 
 ==================== ======== ========= ========= =====================================
 Unit                 Budget   Alone     In block  Largest items
 ==================== ======== ========= ========= =====================================
-``sop_ldpc_lanes``   87,000   338 a     139,365   81 flops a lane, V2C and APP_new
+``sop_ldpc_lanes``   87,000   338 a     135,165   81 flops a lane, V2C and APP_new
                               lane                arithmetic, min tracking
-``sop_ldpc_shift``   50,000   44,019    52,327    24,912 AO222, 10,163 AO22,
+``sop_ldpc_shift``   50,000   44,019    43,951    24,912 AO222, 10,163 AO22,
                                                   6,596 flops, 462 buffers
-``sop_ldpc_ratercv`` 3,000    8,041     13,038    1,152 staging and run flops,
+``sop_ldpc_ratercv`` 3,000    8,041     7,858     1,152 staging and run flops,
                                                   cursors, run rotator
-``sop_ldpc_harq``    3,000    10,156    12,962    three 192-bit pipeline stages,
+``sop_ldpc_harq``    3,000    10,156    10,148    three 192-bit pipeline stages,
                                                   loader, bank row selects (892)
-``sop_ldpc_graph``   5,000    8,638     8,788     shift-value ROM of 36,936 bits
-``sop_ldpc_core``    4,000    6,799     8,457     APP write-port select (3,072),
+``sop_ldpc_graph``   5,000    8,638     8,784     shift-value ROM of 36,936 bits
+``sop_ldpc_core``    4,000    6,799     6,787     APP write-port select (3,072),
                                                   readout and loader registers
-``sop_ldpc_output``  3,000    5,775     5,942     three 64-bit CRC steps (1,129),
+``sop_ldpc_output``  3,000    5,775     6,097     three 64-bit CRC steps (1,129),
                                                   result queue, rotator
-``sop_ldpc_host``    5,000    5,997     5,279     setup registers, counters
-``sop_ldpc_top``     0        ---       970       wiring buffers
-total                160,000            247,128   173 macros
+``sop_ldpc_host``    5,000    5,997     5,198     setup registers, counters
+``sop_ldpc_top``     0        ---       953       wiring buffers
+total                160,000            224,941   174 macros
 ==================== ======== ========= ========= =====================================
 
-The Alone figures of ``sop_ldpc_ratercv`` and ``sop_ldpc_harq`` were taken
-from each unit synthesized alone after their wide registers were put behind
-clock gates and the HARQ forwarding was removed. Their In block figures are
-from the block synthesis before that change.
+The alone figure of the lanes is one ``sop_ldpc_lane``. The lanes unit
+synthesized alone at LANES = 32 has 11,445 cells, 346 a lane (229 in
+``sop_ldpc_lane`` and 117 in its adder, compare and select blocks), and the
+block gives about 352 a lane at 384. The plan's budget is about 226 cells a
+lane, which the four 18-bit record sets and the two adders of a lane exceed
+in this flow. Dropping a record set would need a second record-memory read
+per layer and two more cycles before phase 2.
 
-The alone figure of the lanes is one ``sop_ldpc_lane`` synthesized alone. The
-unit synthesized alone at LANES = 32 has 11,445 cells, of which 346 a lane
-(229 in ``sop_ldpc_lane`` and 117 in its adder, compare and select blocks).
+The rotation table moved from flops into a register-file macro, which adds
+one macro to the block. Synthesized alone, the core has about the same area
+in µm² with the macro as before without it (14,603 against 14,631).
 
-The alone figures of the core and the output unit come from each unit
-synthesized alone after the rotation table moved into a macro and the CRC
-and rotator changes above. Before them the same setup gave 8,477 and 6,062
-cells. Their in-block figures predate these changes, and the rotation table
-adds one macro to the block.
+ABC's area script was tried on the block at LANES = 64 and gave more cells
+than the speed script (an and-or select block of 10 cells became 30, a 3-bit
+ripple block of 9 became 20), so the flow keeps the speed script.
 
 The shift network was chosen from eight forms synthesized alone at
 LANES = 384. Two binary rotations with a merge, the plan's form, gave 143,329
@@ -325,19 +327,18 @@ keeps enters the lane block through a port wired to the output of the stage
 before, because ABC splits every stage of a chain that runs inside the block
 into an AO22 and an AO21 to shorten it (80,610 cells). The Alone figure of
 the table is the unit synthesized alone at LANES = 384 in this form, with
-+560 ps at the slow corner. The In block figure was measured before the
-change.
++560 ps at the slow corner.
 
 Timing
 ------
 
-The whole block meets 3,125 ps at the slow corner before layout with +391 ps
-(``make synth BLOCK=ldpc``), and so does every unit synthesized alone with the
-project's SDC, which cuts the pins between units at 1,500 ps. The
-smallest margin is the lanes' V cycle (APP in, V2C add, magnitude, scale and
-compare, +350 ps at 32 lanes). The core has +784 ps, the host +828 ps, the
-HARQ unit +970 ps (read data through the adders into the bank write data),
-the rate recovery +1,037 ps and the shift network +560 ps (the last three alone).
+The whole block meets 3,125 ps at the slow corner before layout with
++391 ps (``make synth BLOCK=ldpc``), on the path from the lanes' issue
+register to the 27 record macros, and so does every unit synthesized alone with the project's SDC, which cuts the pins between units at 1,500 ps.
+Alone, the smallest margin is the lanes' V cycle (APP in, V2C add, magnitude,
+scale and compare, +350 ps at 32 lanes). The shift network has +560 ps, the
+core +784 ps, the host +828 ps, the HARQ unit +970 ps (read data through the
+adders into the bank write data) and the rate recovery +1,037 ps.
 
 Storage map
 -----------
@@ -357,6 +358,9 @@ transposition       one block of symbols per row,      1R1W   1 fakeregfile_64x6
                     double-buffered
 first-touch bits    792 bits                           1R1W   1 fakeregfile_64x64
 rotation table      68 x 9 bits                        1R1W   1 fakeregfile_128x64
+phase-2 replay      64 edges                           1R1W   1 fakeregfile_64x64
+queue
+descriptor queue    16 descriptors of two 64-bit beats 1R1W   1 fakeregfile_64x64
 base-graph ROM,     constants and flops                       none
 scoreboard
 =================== ================================== ====== =========================

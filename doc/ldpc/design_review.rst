@@ -133,8 +133,8 @@ budget, and found no fault in them. Its findings are below.
      - minor
      - Zero fill starts with the combine in bank cycles that nothing else
        uses, which the first-touch rule allows, and the manual says so. T2
-       measures 24,195 cycles for 16 CBs against 28,800, and the T1 latency
-       4,394 against 5,000.
+       measures 24,192 cycles for 16 CBs against 28,800, and the T1 latency
+       4,392 against 5,000.
      - ``ldpc_t2``, ``ldpc_latency``
    * - D5
      - The specification said the cycle bound holds under backpressure on

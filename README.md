@@ -213,21 +213,22 @@ around and says so:
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| T1: 16 CBs of BG1, Z = 384, KP = 8,448, QPSK, E = 25,344, 46 layers, 8 iterations without early stop | 73,371 cycles (589 Mbit/s of CB bits) | at most 86,500 cycles (500 Mbit/s) | `make test` (ldpc_t1) |
-| T2: 16 CBs of the same code, 256QAM, E = 9,392, 5 layers, 8 iterations without early stop | 24,195 cycles (1.79 Gbit/s) | at most 28,800 cycles (1.5 Gbit/s) | `make test` (ldpc_t2) |
-| latency of one T1 CB on an idle decoder, last LLR beat to result header | 4,394 cycles | at most 5,000 | `make test` (ldpc_latency) |
+| T1: 16 CBs of BG1, Z = 384, KP = 8,448, QPSK, E = 25,344, 46 layers, 8 iterations without early stop | 73,369 cycles (589 Mbit/s of CB bits) | at most 86,500 cycles (500 Mbit/s) | `make test` (ldpc_t1) |
+| T2: 16 CBs of the same code, 256QAM, E = 9,392, 5 layers, 8 iterations without early stop | 24,192 cycles (1.79 Gbit/s) | at most 28,800 cycles (1.5 Gbit/s) | `make test` (ldpc_t2) |
+| latency of one T1 CB on an idle decoder, last LLR beat to result header | 4,392 cycles | at most 5,000 | `make test` (ldpc_latency) |
 | noiseless py3gpp CBs at LANES = 384 (both base graphs, every set index at its smallest and largest Z, Z = 2 and 384, fillers, every QM and RV, E below and above NCB, NCB below N, 4 and all layers) | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless) |
 | the same kind of set with Z up to 64 at LANES = 64 | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless_small) |
 | noisy CBs, HARQ sequences (RV 0, 2, 3, 1 combined, new data over old regions), overlapping regions, BG2 after BG1 | 82 CBs bit exact with the model in status, iterations and payload, HARQ regions equal at every sync point | all | `make test` (ldpc_noisy, ldpc_harq, ldpc_overlap, ldpc_bg_switch) |
+| random CBs drawn from a seed at LANES = 64 (both base graphs, Z from 2 to 64, every CRC and QM, NCB below N, every RV, HARQ processes over several transmissions, overlapping regions, rejected descriptors, iteration limits from 1 to 63, random gaps and backpressure) | 3 fixed seeds bit exact with the model (random_3, _4, _6), and 20 more seeds (200 to 219) run once by `dv/ldpc/run_random.sh`, outside CI | all | `make test` (ldpc_random_3, _4, _6) |
 | RTL against the fixed-point model at A1, A2 and A3 | 200 frames per point bit exact (A3: 400 CBs, RV 0 then RV 2 combined) | 200 frames per point | `make test` (ldpc_accuracy_a1, _a2, _a3) |
 | fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A3 (A1's code, 256QAM, E = 9,392, RV 0 and RV 2 combined) | 0.06 dB (1% at 15.25 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | mutants of `dv/ldpc/mutants/mutants.tsv` | 26 of 30 killed, 2 proved equivalent, 2 waived | every row killed or proved, at most 2 waived | `make mutants BLOCK=ldpc` |
-| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,751), 100% branches (624), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
-| standard cells outside macros at LANES = 64 (51 macros), whole block | 81,414 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
+| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,744), 100% branches (604), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
+| standard cells outside macros at LANES = 64 (52 macros), whole block | 70,210 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
-| standard cells outside macros at LANES = 384 (173 macros), whole block | 247,128 (missed) | under 165,000 | `make synth BLOCK=ldpc` |
+| standard cells outside macros at LANES = 384 (174 macros), whole block | 224,941 (missed after two attempts; the first gave 247,128) | under 165,000 | `make synth BLOCK=ldpc` |
 | worst setup slack, slow corner, before placement, LANES = 384 | +391 ps | not negative | `make synth BLOCK=ldpc` |
 
 The cycle bound of `doc/ldpc/interface.rst` is checked on every decoded CB of
@@ -240,12 +241,17 @@ rounding to 6 bits.
 ### Known issues
 
 - Area: the block misses its target of under 165,000 standard cells outside
-  macros at LANES = 384. `make synth BLOCK=ldpc` gives 247,128 cells, and
-  every unit is over its budget, most of all the lanes (139,365 against
-  87,000, about 313 cells a lane) and the rate recovery and HARQ unit (26,000
-  against 6,000). The table is in `doc/ldpc/design.rst`, section Area. This
-  is the first attempt at the target. The synthesis maps every lane's kept
-  blocks one by one and takes about 85 minutes.
+  macros at LANES = 384 after two attempts. The best figure is 224,941 cells
+  from `make synth BLOCK=ldpc` (the first attempt gave 247,128). Every unit
+  but the shift network is over its budget, most of all the lanes (135,165
+  against 87,000, about 352 cells a lane with 81 flops) and the rate recovery
+  and HARQ unit (18,006 against 6,000). The plan's lane budget of about 226
+  cells does not hold a lane's four 18-bit record sets and two adders in this
+  flow. The table is in `doc/ldpc/design.rst`, section Area. The shift
+  network (43,951) has few buffers on its select nets in synthesis because
+  every 32-lane group has its own select flops, and layout will add some.
+  The synthesis maps every lane's kept blocks one by one and takes about 80
+  minutes.
 - Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
   BLOCK=ldpc`) are not built, and the targets fail with a message.
 - Of the 30 rows of `dv/ldpc/mutants/mutants.tsv`, 26 are killed by their
@@ -260,7 +266,7 @@ rounding to 6 bits.
   No formal proof of the host's result order or of the HARQ forwarding is
   built. Both are checked by concurrent assertions in every simulation.
 - Combining runs below eight soft bits a cycle for Z below 16 (2.1 at Z = 2,
-  6.2 to 6.6 at Z = 8, measured by the combine unit test) and at about half
+  6.5 to 6.6 at Z = 8, measured by the combine unit test) and at about half
   that rate while the CB ahead loads, as the specification allows.
 - The job port never stalls between the two beats of a descriptor, because
   the host takes a first beat only when a queue slot is free. The testbench
@@ -291,8 +297,8 @@ rounding to 6 bits.
 | `rtl/ldpc/` | LDPC decoder RTL, `sop_ldpc_top.f` file list, generated `sop_ldpc_tables_pkg.sv` |
 | `dv/ldpc/tb/` | LDPC top-level testbench (bus-functional models, scoreboard, watchdog, cycle bound) |
 | `dv/ldpc/unit/` | LDPC unit testbenches of the shift network, lanes, core, graph, output, rate recovery with the HARQ unit, and host |
-| `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator and accuracy run |
-| `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time |
+| `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator, random case generator and accuracy run |
+| `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time (the `random_*` cases are written by `dv/ldpc/model/gen_random.py`, and `dv/ldpc/run_random.sh` runs a sweep of further seeds) |
 | `dv/ldpc/formal/` | LDPC SymbiYosys checks |
 | `dv/ldpc/coverage/` | LDPC coverage exclusions, each with its reason |
 | `dv/ldpc/mutants/` | the LDPC mutant table (deliberate test bugs, applied to copies only) and the proofs of its two equivalent rows |
