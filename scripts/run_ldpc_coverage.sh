@@ -126,11 +126,13 @@ else
   : >"$build/merged.dat"
 fi
 echo "coverage: ran in $((SECONDS - start)) s"
-exec python3 - "$build/merged.dat" "$build/status.txt" rtl/ldpc/sop_ldpc_top.f \
+PYTHONPATH="$root/scripts" exec python3 - "$build/merged.dat" "$build/status.txt" rtl/ldpc/sop_ldpc_top.f \
   dv/ldpc/coverage/exclusions.txt dv/ldpc/tb/sop_ldpc_tb_cover.sv 90 <<'PYTHON'
 import os
 import re
 import sys
+
+from coverage_points import figure, lines_of, select_lines
 
 dat_path, status_path, file_list, exclusion_path, cover_file = sys.argv[1:6]
 target = float(sys.argv[6])
@@ -154,45 +156,6 @@ for line in open(status_path):
     check(status != "FAIL", f"coverage: {name} failed")
 
 
-# from the line holding the text to the end that closes its begin, without a
-# closing line that opens the next arm (end else begin)
-def select_block(text, fragment):
-    chosen, depth = set(), 0
-    for n, line in enumerate(text, 1):
-        if chosen or fragment in line:
-            chosen.add(n)
-            for token in re.finditer(r"\b(begin|end)\b", line):
-                depth += 1 if token.group(1) == "begin" else -1
-                if depth == 0:
-                    if line[token.end():].strip():
-                        chosen.discard(n)
-                    return chosen
-    return chosen
-
-
-def select_lines(path, selector):
-    text = open(path).read().split("\n")
-    kind, _, name = selector.partition(" ")
-    if kind == "*":
-        return set(range(1, len(text) + 1))
-    if kind == "line":
-        return {n for n, line in enumerate(text, 1) if name in line}
-    if kind == "block":
-        return select_block(text, name)
-    if kind == "function":
-        start, stop = r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(", r"^\s*endfunction\b"
-    elif kind in ("ifdef", "ifndef"):
-        start, stop = r"^\s*`" + kind + r"\s+" + re.escape(name) + r"\b", r"^\s*`(else|endif)\b"
-    else:
-        return set()
-    chosen, inside = set(), False
-    for n, line in enumerate(text, 1):
-        if inside or re.search(start, line):
-            chosen.add(n)
-            inside = not (inside and re.search(stop, line))
-    return chosen
-
-
 # exclusions: file | selector | reason
 rules, cover_rules = [], set()
 for number, line in enumerate(open(exclusion_path), 1):
@@ -214,16 +177,6 @@ for number, line in enumerate(open(exclusion_path), 1):
 line_rules = {}
 for _, path, chosen in rules:
     line_rules.setdefault(path, set()).update(chosen)
-
-
-def lines_of(point):
-    if "S" not in point:
-        return [int(point["l"])]
-    numbers = []
-    for part in point["S"].split(","):
-        first, _, last = part.partition("-")
-        numbers.extend(range(int(first), int(last or first) + 1))
-    return numbers
 
 
 # counts summed over instances and runs; a branch arm stands for the lines of
@@ -256,12 +209,6 @@ for number, record in enumerate(open(dat_path), 1):
 for where, path, chosen in rules:
     if records and not any((path, n) in used for n in chosen):
         problems.append(f"{where}: excludes no coverage point of {path}")
-
-
-def figure(table, path=None):
-    counts = [count for key, count in table.items() if path in (None, key[0])]
-    hit = sum(1 for count in counts if count > 0)
-    return hit, len(counts), 100.0 * hit / len(counts) if counts else 0.0
 
 
 print(f"\n{'file':<40} {'lines':>18} {'branches':>18}")
