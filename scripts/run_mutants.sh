@@ -86,6 +86,8 @@ case ${1:-} in
     mkdir -p "$2/clean-$test"
     run_test "$dir" "$test" "$2/clean-$test/test.log" >"$2/clean-$test/result"
   done
+  # the logs and results stay; the copy and its build go, to keep the disk free
+  rm -rf "$dir"
   exit 0
   ;;
 --mutant)
@@ -120,6 +122,8 @@ open(path, "w").write("\n".join(lines))' "$dir/$file" "$line" "$old" "$new"; the
     fi
   fi
   echo "$result" >"$dir/result"
+  # the logs and the result stay; the copy, its build and any proof folder go
+  rm -rf "$dir/build" "$dir/rtl" "$dir/dv" "$dir/eqy" "$dir/gold"
   exit 0
   ;;
 esac
