@@ -7,6 +7,7 @@ module sop_ldpc_tb_top;
   localparam int START_SLACK = 2000;
   localparam int STALL_LIMIT = 200_000;
   localparam int VERBOSE_LIMIT = 10;
+  localparam int CYCLES_MAX = 65_535;
 
   logic              clk;
   logic              rst_n;
@@ -228,6 +229,8 @@ module sop_ldpc_tb_top;
   longint ticket_header_cycle[$];
   longint ticket_last_cycle[$];
   int expected_queue[$];
+  int expected_cycles[int];
+  int result_cycles[int];
 
   // checks
   int checks_passed;
@@ -554,6 +557,16 @@ module sop_ldpc_tb_top;
       end
     end
     check(why == "", $sformatf("code block %0d (tag %04h): %s", cb, desc.tag % 65536, why));
+    result_cycles[ticket] = cycles;
+    if (expected_cycles.exists(ticket)) begin
+      check(cycles == expected_cycles[ticket], $sformatf(
+            "code block %0d (tag %04h): CYCLES %0d, expected %0d",
+            cb,
+            desc.tag % 65536,
+            cycles,
+            expected_cycles[ticket]
+            ));
+    end
 
     // cycle bound, unless a result beat stalled since the load began
     if (status <= ST_FAIL && why == "") begin
@@ -1160,6 +1173,128 @@ module sop_ldpc_tb_top;
     end
   endtask
 
+  // Two code blocks wait behind a stalled result port, the first offered and the
+  // second in the other output buffer. The second is held until its load lies
+  // more than CYCLES_MAX cycles back, so its CYCLES field must saturate.
+  task automatic test_cycles_saturate();
+    logic [REG_W-1:0] status;
+    int tickets[$];
+    int limit = START_SLACK;
+    longint start;
+    longint drained;
+    if (file_cbs != 2 || cb_status[0] > ST_FAIL || cb_status[1] > ST_FAIL) begin
+      fail_now("cycles_saturate needs exactly two decoded code blocks");
+    end
+
+    u_sink.stall = 1'b1;
+    start = cycle;
+    foreach (events[i]) begin
+      if (events[i] >= 0) begin
+        tickets.push_back(submit(events[i]));
+        limit += bound_of(events[i]) + cb_desc[events[i]].e;
+      end
+    end
+
+    // both read out, so the second load started before this read
+    do begin
+      reg_read(REG_STATUS, status);
+      if (cycle - start > longint'(limit)) fail_now("the two code blocks never left the decoder");
+    end while (!(packet_done(
+        tickets[1]
+    ) && status[4:0] == 0 && !status[STATUS_COMBINE_BUSY] && !status[STATUS_DECODE_BUSY]));
+    drained = u_axil.read_accept_cycle;
+    check(res_tvalid_s && expected_queue.size() == 2, $sformatf(
+          "%0d results pending and TVALID %0b with both code blocks read out",
+          expected_queue.size(),
+          res_tvalid_s
+          ));
+
+    while (cycle < drained + longint'(CYCLES_MAX) + 16) @(posedge clk);
+    expected_cycles[tickets[1]] = CYCLES_MAX;
+    $display("[%0d] result port released, %0d cycles after both code blocks were read out", cycle,
+             cycle - drained);
+    u_sink.stall = 1'b0;
+    wait_idle();
+    $display("CYCLES %0d and %0d, bounds %0d and %0d", result_cycles[tickets[0]],
+             result_cycles[tickets[1]], bound_of(0), bound_of(1));
+    foreach (events[i]) if (events[i] < 0) check_sync(-1 - events[i]);
+    check_registers();
+  endtask
+
+  // Backpressure on every stream, with a reset in the middle of the
+  // iterations of the first new-data code block of the file.
+  task automatic test_reset_backpressure();
+    logic [REG_W-1:0] status;
+    cb_desc_t desc;
+    int list[$];
+    int target;
+    int ticket;
+    int edges = 0;
+    int limit;
+    int delay;
+    longint start;
+    longint load_seen;
+
+    new_data_list(8, list);
+    if (list.size() == 0) fail_now("reset_backpressure needs new-data code blocks");
+    target = list[0];
+    desc   = cb_desc[target];
+    if (cb_status[target] > ST_FAIL) fail_now("the first new-data code block is not decoded");
+    for (int layer = 0; layer < desc.layers; layer++) begin
+      edges += (desc.bg == 1) ? degree_bg1[layer] : degree_bg2[layer];
+    end
+    limit = START_SLACK + bound_of(target) + desc.e;
+
+    u_job.vary_gaps = 1'b1;
+    u_llr.vary_gaps = 1'b1;
+    u_sink.vary_ready = 1'b1;
+    run_events();
+    check_registers();
+
+    // The load takes about one cycle per HARQ word and an iteration at least
+    // one cycle per edge, so the reset falls within the iterations.
+    ticket = submit(target);
+    for (int i = 1; i < list.size(); i++) void'(submit(list[i]));
+    start = cycle;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (cycle - start > longint'(limit)) fail_now("the first code block never started its load");
+    end while (!status[STATUS_DECODE_BUSY]);
+    load_seen = u_axil.read_accept_cycle;
+    delay = (info_cols(desc.bg) + desc.layers) * ceil_div(desc.z, 32) + 32 +
+        $urandom_range(0, cb_iterations[target] * edges / 2);
+    while (cycle < load_seen + longint'(delay)) @(posedge clk);
+    check(
+        expected_queue.size() != 0 && expected_queue[0] == ticket, $sformatf(
+        "code block %0d gave its result before the reset, %0d cycles after its load", target, delay
+        ));
+    $display("[%0d] reset %0d cycles after the load of code block %0d began, %0d pending", cycle,
+             cycle - load_seen, target, expected_queue.size());
+
+    // The job and LLR streams run without gaps while the block leaves reset,
+    // because the first beats must be taken in the first cycles after it.
+    assert_reset();
+    u_job.vary_gaps   = 1'b0;
+    u_job.gap_percent = 0;
+    u_llr.vary_gaps   = 1'b0;
+    u_llr.gap_percent = 0;
+    repeat ($urandom_range(1, 6)) @(posedge clk);
+    release_with_traffic(target);
+
+    // the block decodes again under backpressure
+    u_job.vary_gaps = 1'b1;
+    u_llr.vary_gaps = 1'b1;
+    foreach (list[i]) void'(submit(list[i]));
+    wait_idle();
+    u_job.vary_gaps = 1'b0;
+    u_job.gap_percent = 0;
+    u_llr.vary_gaps = 1'b0;
+    u_llr.gap_percent = 0;
+    u_sink.vary_ready = 1'b0;
+    u_sink.ready_percent = 100;
+    check_registers();
+  endtask
+
   // A write takes effect in the cycle after its address and data are taken,
   // since the master never leaves a write response waiting.
   function automatic longint effect_cycle();
@@ -1561,6 +1696,7 @@ module sop_ldpc_tb_top;
 
     reset_block(4);
     if (!(test_name inside {"regs", "reset", "result_stall", "backpressure", "latency", "t1", "t2",
+                            "cycles_saturate", "reset_backpressure",
                             "noiseless", "noiseless_small", "noisy", "harq", "errors", "overlap",
                             "bg_switch", "accuracy"})) begin
       $fatal(1, "unknown test %s", test_name);
@@ -1598,6 +1734,22 @@ module sop_ldpc_tb_top;
     wait (tests_open);
     if (test_name == "backpressure") begin
       test_backpressure();
+      finish_test();
+    end
+  end
+
+  initial begin : cycles_saturate
+    wait (tests_open);
+    if (test_name == "cycles_saturate") begin
+      test_cycles_saturate();
+      finish_test();
+    end
+  end
+
+  initial begin : reset_backpressure
+    wait (tests_open);
+    if (test_name == "reset_backpressure") begin
+      test_reset_backpressure();
       finish_test();
     end
   end
