@@ -11,6 +11,7 @@ module sop_ldpc_tb_job_source
   // knobs
   int gap_percent = 0;
   bit vary_gaps = 1'b0;
+  int hold_id = -1;
   longint start_cycle = 0;
 
   // descriptor on the port
@@ -77,9 +78,10 @@ module sop_ldpc_tb_job_source
       if (vary_gaps) gap_percent = percent_pick();
 
       for (int beat = 0; beat < 2; beat++) begin
-        while (chance(
+        // the descriptor named by hold_id waits between its beats until a flush
+        while ((chance(
             gap_percent
-        ) && start_generation == generation) begin
+        ) || (beat == 1 && id == hold_id)) && start_generation == generation) begin
           o_tvalid <= 1'b0;
           o_tdata  <= random_word();
           @(posedge i_clk);

@@ -1117,13 +1117,15 @@ module sop_ldpc_tb_top;
     // resets in mid traffic: inside a descriptor, an LLR packet, a decode and a result
     for (int round = 0; round < 4; round++) begin
       int waited = 0;
+      int tickets[$];
       new_data_list(8, list);
       if (round == 3) u_sink.hold_after_header = 1'b1;
       if (round == 0) u_job.gap_percent = 50;
-      foreach (list[i]) void'(submit(list[i]));
+      foreach (list[i]) tickets.push_back(submit(list[i]));
       case (round)
         0: begin
-          repeat ($urandom_range(1, 40)) @(posedge clk);
+          // one of the first four descriptors is held between its beats
+          u_job.hold_id = tickets[$urandom_range(0, 3)];
           while (!u_job.between_beats && waited < limit) begin
             @(posedge clk);
             waited++;
@@ -1156,6 +1158,7 @@ module sop_ldpc_tb_top;
       $display("[%0d] reset round %0d with %0d results seen and %0d pending", cycle, round,
                count_results, expected_queue.size());
       assert_reset();
+      u_job.hold_id = -1;
       repeat ($urandom_range(1, 6)) @(posedge clk);
       if (round % 2 == 0) begin
         rst_n <= 1'b1;
