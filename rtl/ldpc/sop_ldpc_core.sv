@@ -743,6 +743,25 @@ module sop_ldpc_core
       app_wr_en |-> decoding || state_r == ST_IDLE);
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_done |=> !o_dec_done);
+  // once issue stops, the replay queue drains an edge a cycle and every mark and slot clears
+  localparam int EDGE_WAIT_MAX = REPLAY_MAX + PARITY_STAGES + WRITE_TO_APP + 4;
+  logic [7:0] edge_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !decoding || !stage_valid_r || issue) begin
+      edge_wait_r <= '0;
+    end else begin
+      edge_wait_r <= edge_wait_r + 1'b1;
+    end
+  end
+
+  a_edge_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(edge_wait_r) < EDGE_WAIT_MAX);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(
+      i_rst_n
+  ) |-> !o_hd_valid && !o_shift_valid && !o_lane_issue_valid && !o_lane_write_valid &&
+      !o_lane_start && !o_graph_start && !o_graph_stop && !o_dec_done);
 `endif
 
 endmodule

@@ -272,6 +272,8 @@ module sop_ldpc_graph
   a_layers_in_graph :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_r |-> layers_r != '0 && int'(layers_r) <= (bg2_r ? BG2_ROWS : BG1_ROWS));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_edge_valid);
 `endif
 
 endmodule

@@ -373,6 +373,22 @@ module sop_ldpc_harq
   a_region_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_comb_start |-> 32'(i_comb_base) + 32'(i_comb_words) <= HARQ_WORDS);
+  // the loader holds a bank for at most one slot per group, so a request waits at most one load
+  localparam int REQ_WAIT_MAX = COLS * GROUPS + 8;
+  logic [15:0] req_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_req_valid || o_req_ready) begin
+      req_wait_r <= '0;
+    end else begin
+      req_wait_r <= req_wait_r + 1'b1;
+    end
+  end
+
+  a_req_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(req_wait_r) < REQ_WAIT_MAX);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_comb_done && !o_load_done);
 `endif
 
 endmodule

@@ -279,6 +279,8 @@ module sop_ldpc_harq_load
     o_plan_read[1] |=> o_plan_read[0] ##1 o_read && o_read_addr[0] == $past(
       o_plan_bank[1], 2
   ));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_app_valid && !o_done && !o_read);
 `endif
 
 endmodule

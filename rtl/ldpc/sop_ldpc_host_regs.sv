@@ -311,6 +311,35 @@ module sop_ldpc_host_regs
   a_capture_holds_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       capture_r.valid |-> capture_r.status inside {STATUS_BAD, STATUS_LENGTH});
+  // requests accepted and not yet answered
+  logic [1:0] aw_open_r;
+  logic [1:0] w_open_r;
+  logic [1:0] ar_open_r;
+  logic b_fire;
+  logic r_fire;
+
+  assign b_fire = o_axil_bvalid && i_axil_bready;
+  assign r_fire = o_axil_rvalid && i_axil_rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+      w_open_r  <= '0;
+      ar_open_r <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + 2'(aw_fire) - 2'(b_fire);
+      w_open_r  <= w_open_r + 2'(w_fire) - 2'(b_fire);
+      ar_open_r <= ar_open_r + 2'(read) - 2'(r_fire);
+    end
+  end
+
+  a_b_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_bvalid |-> aw_open_r != '0 && w_open_r != '0);
+  a_r_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> ar_open_r != '0);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_axil_bvalid && !o_axil_rvalid);
 `endif
 
 endmodule

@@ -191,6 +191,8 @@ module sop_ldpc_host_result
       i_token_push |-> token_count != TOKEN_COUNT_W'(TOKEN_DEPTH));
   a_out_only_for_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_ready |-> decoded);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_res_tvalid && !o_sent);
 `endif
 
 endmodule

@@ -309,6 +309,10 @@ module sop_ldpc_host_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_comb_start && load_busy_r |->
       {1'b0, o_comb_base} >= app_r.limit || {1'b0, app_r.base} >= comb_r.limit);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(
+      i_rst_n
+  ) |-> !o_rcv_valid && !o_comb_start && !o_load_start && !o_dec_start && !o_token_push);
 `endif
 
 endmodule

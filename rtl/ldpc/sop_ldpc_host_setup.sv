@@ -609,6 +609,8 @@ module sop_ldpc_host_setup
   ));
   a_steps_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) steps_r <= STEP_W'(LONG_STEPS));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_valid);
 `endif
 
 endmodule

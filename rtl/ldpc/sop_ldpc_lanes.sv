@@ -440,6 +440,10 @@ module sop_ldpc_lanes
   a_record_fresh_at_first_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_d1_valid_r && write_d1_first_r |-> !record_done_r);
+  a_fifo_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fifo_fill) <= FIFO_DEPTH);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_parity_valid && !o_flip_valid);
 `endif
 
 endmodule

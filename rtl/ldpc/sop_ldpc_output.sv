@@ -532,6 +532,11 @@ module sop_ldpc_output
   a_word_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       word_valid_r |-> int'(word_index_r) < OUT_WORDS);
+  a_queue_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> int'(queue_count_r) - int'(pop) < QUEUE_DEPTH);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_res_valid);
 `endif
 
 endmodule

@@ -189,6 +189,11 @@ module sop_ldpc_ratercv
   a_beats_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_valid && beat_ready |-> beat_count_r < beats_r);
+  // the sequencer offers a job only after the previous packet is done, so a job never waits
+  a_job_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> o_job_ready);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_req_valid && !o_done);
 `endif
 
 endmodule

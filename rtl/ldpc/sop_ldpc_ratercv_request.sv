@@ -317,6 +317,8 @@ module sop_ldpc_ratercv_request
     o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_req_valid);
 `endif
 
 endmodule

@@ -377,6 +377,20 @@ module sop_ldpc_ratercv_transpose
   a_land_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     land_valid_r |-> run_state_r[land_buffer_r] == RUN_FREE);
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+      i_beat
+  ) && $stable(
+      i_beat_final
+  ));
+  a_run_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_run_valid && !i_run_take |=> o_run_valid && $stable(
+      {o_run_row, o_run_len, o_run_last}
+  ));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_run_valid);
 `endif
 
 endmodule

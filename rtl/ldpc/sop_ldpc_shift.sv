@@ -323,6 +323,8 @@ module sop_ldpc_shift
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_z <= Z_W'(LANES));
   a_z_at_least_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_z >= Z_W'(2));
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_valid);
 `endif
 
 endmodule
