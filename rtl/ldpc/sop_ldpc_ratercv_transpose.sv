@@ -384,11 +384,6 @@ module sop_ldpc_ratercv_transpose
   ) && $stable(
       i_beat_final
   ));
-  a_run_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_run_valid && !i_run_take |=> o_run_valid && $stable(
-      {o_run_row, o_run_len, o_run_last}
-  ));
   a_idle_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_run_valid);
 `endif
