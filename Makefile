@@ -84,6 +84,9 @@ synth-ldpc:
 gls-polar:
 	bash scripts/run_gls.sh $(BUILD)
 
+gls-ldpc:
+	bash scripts/run_ldpc_gls.sh $(BUILD)/ldpc
+
 pnr-polar:
 	bash syn/run_pnr.sh $(BUILD) $(UNIT)
 
@@ -96,8 +99,8 @@ formal-ldpc:
 mutants-ldpc:
 	bash scripts/run_mutants.sh --block ldpc $(BUILD)/ldpc
 
-# LDPC decoder targets that are not built yet fail, so that a default run never passes without them
-gls-ldpc pnr-ldpc:
+# the LDPC decoder's layout is not built yet and fails, so that a default run never passes without it
+pnr-ldpc:
 	@echo "$@: not built yet for the LDPC decoder (README, known issues)"
 	@exit 1
 
