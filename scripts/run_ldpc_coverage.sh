@@ -28,7 +28,8 @@ build_top() {
 # 64-lane top level cannot hold, and code blocks with K' of at most Z. It takes
 # the place of a 384-lane top-level run, whose build takes minutes longer. The
 # host unit testbench runs a decode long enough to saturate the cycle count of
-# its result. No top-level vector set has K' of at most Z or such a decode.
+# its result. The top-level tests ldpc_kp_small and ldpc_cycles_saturate reach
+# both as well.
 build_output() {
   python3 dv/ldpc/unit/output/gen_vectors.py "$build/unit_output/vectors.txt" --seed 1 &&
     verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM --coverage-line \

@@ -149,8 +149,8 @@ every lifting size from 2 to 384 by layered normalized min-sum, one edge of
 384 lanes a cycle with up to three layers in flight, and keeps the soft bits
 of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
 that a retransmission is combined with what was received before. It is not
-released: it misses its area target, and its layout and netlist simulation
-are not built (known issues below).
+released: it misses its area target, its layout is not built, and its netlist
+simulation covers only the LANES = 64 build (known issues below).
 
 ```
  job AXIS ─► sop_ldpc_host: queue (16), check, setup, sequencer ─► result formatter ─► result AXIS
@@ -220,6 +220,11 @@ around and says so:
 | the same kind of set with Z up to 64 at LANES = 64 | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless_small) |
 | noisy CBs, HARQ sequences (RV 0, 2, 3, 1 combined, new data over old regions), overlapping regions, BG2 after BG1 | 82 CBs bit exact with the model in status, iterations and payload, HARQ regions equal at every sync point | all | `make test` (ldpc_noisy, ldpc_harq, ldpc_overlap, ldpc_bg_switch) |
 | random CBs drawn from a seed at LANES = 64 (both base graphs, Z from 2 to 64, every CRC and QM, NCB below N, every RV, HARQ processes over several transmissions, overlapping regions, rejected descriptors, iteration limits from 1 to 63, random gaps and backpressure) | 3 fixed seeds bit exact with the model (random_3, _4, _6), and 20 more seeds (200 to 219) run once by `dv/ldpc/run_random.sh`, outside CI | all | `make test` (ldpc_random_3, _4, _6) |
+| CBs with KP at most Z (both base graphs, Z from 2 to 64, every CRC at its smallest KP and at KP = Z, fillers, NCB below N, RV 0 then RV 2 combined) | 15 of 15 bit exact with the model | all | `make test` (ldpc_kp_small) |
+| CYCLES field of a CB held behind a stalled result port past 65,535 cycles | 65,535, checked exactly (the first CB gives 167 within its bound) | saturation at 65,535 | `make test` (ldpc_cycles_saturate) |
+| LANES = 384 with job and LLR gaps, result backpressure and resets in mid traffic (Z from 2 to 384, KP at most Z at Z = 384) | 8 CBs bit exact under gaps and backpressure around a reset during the first CB's decode, and the four reset rounds of ldpc_reset at LANES = 384 | all | `make test` (ldpc_reset_backpressure_384, ldpc_reset_384) |
+| LANES = 64 synthesized netlist with the cell and macro models, every LANES = 64 top-level test | 12 of 12 pass with the same check counts as the RTL | all | `make gls BLOCK=ldpc` |
+| LANES = 64 synthesized netlist from an unknown state, control outputs during and for 256 cycles after reset, no ready or valid high in reset | every output known (273 checks) | every cycle | `make gls BLOCK=ldpc` |
 | RTL against the fixed-point model at A1, A2 and A3 | 200 frames per point bit exact (A3: 400 CBs, RV 0 then RV 2 combined) | 200 frames per point | `make test` (ldpc_accuracy_a1, _a2, _a3) |
 | fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
@@ -252,8 +257,13 @@ rounding to 6 bits.
   every 32-lane group has its own select flops, and layout will add some.
   The synthesis maps every lane's kept blocks one by one and takes about 80
   minutes.
-- Layout (`make pnr BLOCK=ldpc`) and netlist simulation (`make gls
-  BLOCK=ldpc`) are not built, and the targets fail with a message.
+- Layout (`make pnr BLOCK=ldpc`) is not built, and the target fails with a
+  message. Netlist simulation (`make gls BLOCK=ldpc`) runs on the LANES = 64
+  synthesis netlist with zero-delay cells only, not on the LANES = 384 netlist
+  nor on a routed one, and the Verilator runs start from random two-state
+  values (only the Icarus reset check starts from unknown values). It shares
+  the build folder's one LDPC netlist with `make synth BLOCK=ldpc`, so after a
+  LANES = 384 synthesis it stops and asks for the LANES = 64 one.
 - Of the 30 rows of `dv/ldpc/mutants/mutants.tsv`, 26 are killed by their
   tests and none survives unresolved. m13 is proved equivalent by eqy at
   LANES = 32 only (at 384 the proof had not finished after 15 minutes). m21
@@ -272,9 +282,13 @@ rounding to 6 bits.
   the host takes a first beat only when a queue slot is free. The testbench
   therefore has no cover point for that stall, which the specification
   allows.
-- No top-level test reaches a saturated CYCLES field (the host unit test
-  does) or a CB with KP at most Z (the output unit test does). The LANES = 384
-  tests run without backpressure or reset, which the LANES = 64 tests cover.
+- No test pushes a result header into a full output queue. A copy of the
+  output unit with the room check removed from the header push passed
+  ldpc_result_stall, ldpc_backpressure and ldpc_random_3, so only the
+  assertion a_queue_push_room would catch that fault, and only where a test
+  reaches the case.
+- No CYCLES saturation is tested at LANES = 384, and no test checks a CYCLES
+  value against the load start, which the ports do not show.
 - The accuracy run was made on a loaded machine in about 23 minutes, and the
   demapper scale of 64QAM was not measured.
 
@@ -299,6 +313,7 @@ rounding to 6 bits.
 | `dv/ldpc/unit/` | LDPC unit testbenches of the shift network, lanes, core, graph, output, rate recovery with the HARQ unit, and host |
 | `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator, random case generator and accuracy run |
 | `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time (the `random_*` cases are written by `dv/ldpc/model/gen_random.py`, and `dv/ldpc/run_random.sh` runs a sweep of further seeds) |
+| `dv/ldpc/gls/` | LDPC macro models, HARQ word reader and reset testbench for netlist simulation |
 | `dv/ldpc/formal/` | LDPC SymbiYosys checks |
 | `dv/ldpc/coverage/` | LDPC coverage exclusions, each with its reason |
 | `dv/ldpc/mutants/` | the LDPC mutant table (deliberate test bugs, applied to copies only) and the proofs of its two equivalent rows |
@@ -329,7 +344,7 @@ uses every core).
 | `make coverage` | line and branch coverage of the RTL over the top-level tests and the sop_scu unit test, with the test-plan cover points | line and branch coverage of `rtl/ldpc` and the shared primitives over the 64-lane top-level tests and the host and output unit tests, with the test-plan cover points |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | the same for `dv/ldpc/mutants/mutants.tsv`, each against its unit test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget |
-| `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails |
-| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | not built, fails |
+| `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | the LANES = 64 `make synth` netlist (synthesized first if missing) with the cell and macro models, on every LANES = 64 top-level test of `dv/ldpc/tests.list` in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI |
+| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | the LANES = 64 `make synth` netlist (synthesized first if missing) with the cell and macro models, on every LANES = 64 top-level test of `dv/ldpc/tests.list` in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI |
 | `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) | the same at A1, A2 and A3 (offline, about 25 minutes on 3 cores of a loaded machine) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp | regenerates `rtl/ldpc/sop_ldpc_tables_pkg.sv` from py3gpp, with the edge order searched on the cycle model (about 70 s) |
