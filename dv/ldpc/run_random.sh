@@ -1,25 +1,31 @@
 #!/usr/bin/env bash
-# usage: dv/ldpc/run_random.sh <build-dir> <first-seed> <count>
+# usage: dv/ldpc/run_random.sh <build-dir> <first-seed> <count> [lanes] [gen_random.py option ...]
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "$1")
 first=$2
 count=$3
-lanes=64
+lanes=${4:-64}
+draw_options=("${@:5}")
 out="$build/random"
+prefix=random
+if [ "$lanes" != 64 ]; then
+  prefix="random$lanes"
+fi
 mkdir -p "$out"
 
 passed=0
 failures=()
 for ((seed = first; seed < first + count; seed++)); do
-  case_file="$out/random_$seed.txt"
-  vectors="$out/random_$seed-lanes$lanes.vectors"
-  log="$out/random_$seed.log"
+  case_file="$out/${prefix}_$seed.txt"
+  vectors="$out/${prefix}_$seed-lanes$lanes.vectors"
+  log="$out/${prefix}_$seed.log"
   start=$SECONDS
 
   # the test entry counts only when every step ran and the testbench reported no failure
-  if python3 "$root/dv/ldpc/model/gen_random.py" --seed "$seed" --lanes "$lanes" --out "$case_file" >"$log" 2>&1 &&
+  if python3 "$root/dv/ldpc/model/gen_random.py" --seed "$seed" --lanes "$lanes" "${draw_options[@]}" \
+    --out "$case_file" >"$log" 2>&1 &&
     python3 "$root/dv/ldpc/model/gen_vectors.py" --case "$case_file" --out "$vectors" --lanes "$lanes" \
       --seed "$seed" >>"$log" 2>&1 &&
     bash "$root/dv/ldpc/run_top.sh" "$build" "$lanes" backpressure "$vectors" "$seed" >>"$log" 2>&1 &&
@@ -35,9 +41,9 @@ for ((seed = first; seed < first + count; seed++)); do
 done
 
 for seed in "${failures[@]}"; do
-  echo "---- seed $seed ($out/random_$seed.log) ----"
-  grep -E 'ERROR|Error|error' "$out/random_$seed.log" | head -n 10
-  tail -n 5 "$out/random_$seed.log"
+  echo "---- seed $seed, lanes $lanes ($out/${prefix}_$seed.log) ----"
+  grep -E 'ERROR|Error|error' "$out/${prefix}_$seed.log" | head -n 10
+  tail -n 5 "$out/${prefix}_$seed.log"
 done
 echo "$passed passed, ${#failures[@]} failed"
 ((${#failures[@]} == 0))
