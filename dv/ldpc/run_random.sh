@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/ldpc/run_random.sh <build-dir> <first-seed> <count> [lanes] [gen_random.py option ...]
+# usage: dv/ldpc/run_random.sh <build-dir> <first-seed> <count> [lanes]
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -7,7 +7,6 @@ build=$(realpath -m "$1")
 first=$2
 count=$3
 lanes=${4:-64}
-draw_options=("${@:5}")
 out="$build/random"
 prefix=random
 if [ "$lanes" != 64 ]; then
@@ -24,8 +23,7 @@ for ((seed = first; seed < first + count; seed++)); do
   start=$SECONDS
 
   # the test entry counts only when every step ran and the testbench reported no failure
-  if python3 "$root/dv/ldpc/model/gen_random.py" --seed "$seed" --lanes "$lanes" "${draw_options[@]}" \
-    --out "$case_file" >"$log" 2>&1 &&
+  if python3 "$root/dv/ldpc/model/gen_random.py" --seed "$seed" --lanes "$lanes" --out "$case_file" >"$log" 2>&1 &&
     python3 "$root/dv/ldpc/model/gen_vectors.py" --case "$case_file" --out "$vectors" --lanes "$lanes" \
       --seed "$seed" >>"$log" 2>&1 &&
     bash "$root/dv/ldpc/run_top.sh" "$build" "$lanes" backpressure "$vectors" "$seed" >>"$log" 2>&1 &&
