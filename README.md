@@ -219,7 +219,8 @@ around and says so:
 | noiseless py3gpp CBs at LANES = 384 (both base graphs, every set index at its smallest and largest Z, Z = 2 and 384, fillers, every QM and RV, E below and above NCB, NCB below N, 4 and all layers) | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless) |
 | the same kind of set with Z up to 64 at LANES = 64 | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless_small) |
 | noisy CBs, HARQ sequences (RV 0, 2, 3, 1 combined, new data over old regions), overlapping regions, BG2 after BG1 | 82 CBs bit exact with the model in status, iterations and payload, HARQ regions equal at every sync point | all | `make test` (ldpc_noisy, ldpc_harq, ldpc_overlap, ldpc_bg_switch) |
-| random CBs drawn from a seed at LANES = 64 (both base graphs, Z from 2 to 64, every CRC and QM, NCB below N, every RV, HARQ processes over several transmissions, overlapping regions, rejected descriptors, iteration limits from 1 to 63, random gaps and backpressure) | 3 fixed seeds bit exact with the model (random_3, _4, _6), and 20 more seeds (200 to 219) run once by `dv/ldpc/run_random.sh`, outside CI | all | `make test` (ldpc_random_3, _4, _6) |
+| random CBs drawn from a seed at LANES = 64 (both base graphs, Z from 2 to 64, every CRC and QM, NCB below N, every RV, HARQ processes over several transmissions, overlapping regions, rejected descriptors, iteration limits from 1 to 63, random gaps and backpressure) | 3 fixed seeds bit exact with the model (random_3, _4, _6), and 320 more seeds (200 to 219 and 300 to 599) run once by `dv/ldpc/run_random.sh`, outside CI | all | `make test` (ldpc_random_3, _4, _6) |
+| random CBs drawn the same way at LANES = 384 (Z up to 384), with random gaps and backpressure | seed 321 bit exact (54 CBs, 7 at Z = 384), and 130 more seeds (300 to 429) run once by `dv/ldpc/run_random.sh <build> 300 130 384`, outside CI | all | `make test` (ldpc_random384_321) |
 | CBs with KP at most Z (both base graphs, Z from 2 to 64, every CRC at its smallest KP and at KP = Z, fillers, NCB below N, RV 0 then RV 2 combined) | 15 of 15 bit exact with the model | all | `make test` (ldpc_kp_small) |
 | CYCLES field of a CB held behind a stalled result port past 65,535 cycles | 65,535, checked exactly (the first CB gives 167 within its bound) | saturation at 65,535 | `make test` (ldpc_cycles_saturate) |
 | LANES = 384 with job and LLR gaps, result backpressure and resets in mid traffic (Z from 2 to 384, KP at most Z at Z = 384) | 8 CBs bit exact under gaps and backpressure around a reset during the first CB's decode, and the four reset rounds of ldpc_reset at LANES = 384 | all | `make test` (ldpc_reset_backpressure_384, ldpc_reset_384) |
@@ -312,7 +313,7 @@ rounding to 6 bits.
 | `dv/ldpc/tb/` | LDPC top-level testbench (bus-functional models, scoreboard, watchdog, cycle bound) |
 | `dv/ldpc/unit/` | LDPC unit testbenches of the shift network, lanes, core, graph, output, rate recovery with the HARQ unit, and host |
 | `dv/ldpc/model/` | LDPC reference model, floating-point model, py3gpp encoder, demapper, vector generator, random case generator and accuracy run |
-| `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time (the `random_*` cases are written by `dv/ldpc/model/gen_random.py`, and `dv/ldpc/run_random.sh` runs a sweep of further seeds) |
+| `dv/ldpc/tests/cases/` | LDPC case definitions, turned into vectors at test time (the `random_*` cases are written by `dv/ldpc/model/gen_random.py`, and `dv/ldpc/run_random.sh` runs a sweep of further seeds at the lane count of its fourth argument, 64 by default) |
 | `dv/ldpc/gls/` | LDPC macro models, HARQ word reader and reset testbench for netlist simulation |
 | `dv/ldpc/formal/` | LDPC SymbiYosys checks |
 | `dv/ldpc/coverage/` | LDPC coverage exclusions, each with its reason |
