@@ -11,8 +11,8 @@ python3 dv/ldpc/unit/combine/gen_vectors.py "$build/vectors.txt" --seed "${SEED:
   exit 1
 }
 
-# the C++ compile takes most of the run, -O1 halves it
-verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 -CFLAGS -O1 --top-module tb_combine \
+# the C++ compile takes most of the run, so the model is compiled without optimization
+verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 -MAKEFLAGS "OPT_FAST=-O0" --top-module tb_combine \
   -Mdir "$build/obj" -o tb_combine \
   rtl/ldpc/sop_ldpc_pkg.sv rtl/sop_ram_1r1w.sv rtl/sop_ram_1rw.sv rtl/sop_clock_gate.sv \
   rtl/ldpc/sop_ldpc_ratercv_transpose.sv rtl/ldpc/sop_ldpc_ratercv_request.sv rtl/ldpc/sop_ldpc_ratercv.sv \

@@ -11,7 +11,8 @@ python3 dv/ldpc/unit/graph/gen_vectors.py "$build/vectors.txt" --seed "${SEED:-1
   exit 1
 }
 
-verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM -j 2 \
+# the simulation takes well under a second, so the model is compiled without optimization
+verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM -j 2 -MAKEFLAGS "OPT_FAST=-O0" \
   --top-module tb_graph -Mdir "$build/obj" -o tb_graph \
   rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_tables_pkg.sv rtl/ldpc/sop_ldpc_graph.sv \
   dv/ldpc/unit/graph/tb_graph.sv >"$build/build.log" 2>&1 || {

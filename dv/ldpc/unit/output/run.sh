@@ -11,7 +11,8 @@ python3 dv/ldpc/unit/output/gen_vectors.py "$build/vectors.txt" --seed "${SEED:-
   exit 1
 }
 
-verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM -j 2 \
+# the simulation takes well under a second, so the model is compiled without optimization
+verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM -j 2 -MAKEFLAGS "OPT_FAST=-O0" \
   --top-module tb_output -Mdir "$build/obj" -o tb_output \
   rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_tables_pkg.sv rtl/sop_ram_1rw.sv \
   rtl/ldpc/sop_ldpc_output_crc.sv rtl/ldpc/sop_ldpc_output.sv \

@@ -17,9 +17,11 @@ print("\n".join(str(size) for size in sorted(size for row in getZarray() for siz
 fi
 
 # name, verilator options
+# The model is compiled without optimization. At -Os the 384-lane build costs about a minute
+# of compiler time and saves a few seconds of simulation.
 build_one() {
   # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 --top-module tb_shift $2 \
+  verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 2 -MAKEFLAGS "OPT_FAST=-O0" --top-module tb_shift $2 \
     -Mdir "$build/$1" -o sim rtl/ldpc/sop_ldpc_pkg.sv rtl/ldpc/sop_ldpc_shift_hold.sv \
     rtl/ldpc/sop_ldpc_shift_lane.sv rtl/ldpc/sop_ldpc_shift.sv \
     dv/ldpc/unit/shift/tb_shift.sv >"$build/$1.log" 2>&1
