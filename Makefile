@@ -1,4 +1,9 @@
 BUILD ?= build
+
+# Verilator's C++ compiles go through ccache where it is installed
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 PYTHON ?= python3
 JOBS ?= 4
 

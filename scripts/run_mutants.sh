@@ -39,7 +39,8 @@ ldpc)
   first='^ldpc_(unit_lanes|unit_shift|unit_host)$'
   # a unit test prints its build log, so a Verilator or compiler error marks a failed build
   build_failed='build failed|%Error: Exiting due to|%Error: make .* exited with'
-  default_limit=300
+  # the full-size shift build alone takes minutes on a loaded two-core machine
+  default_limit=600
   ;;
 *)
   echo "unknown block ${MUTANT_BLOCK}, polar or ldpc"
@@ -48,7 +49,8 @@ ldpc)
 esac
 
 table=${MUTANT_TABLE:-$root/$folder/mutants.tsv}
-jobs=${MUTANT_JOBS:-4}
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$((cores < 4 ? cores : 4))}
 limit=${MUTANT_TIMEOUT:-$default_limit}
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$table"; }
