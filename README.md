@@ -329,10 +329,11 @@ make lint elab test
 This is the test command. Every target runs both blocks, and `BLOCK=polar` or
 `BLOCK=ldpc` runs one of them (`make test BLOCK=ldpc`). `.ci/run` installs the
 Python packages of `dv/model/requirements.txt` and
-`dv/ldpc/model/requirements.txt`, runs the test command and then
-`make formal coverage mutants`. The tools are Verilator 5.052,
+`dv/ldpc/model/requirements.txt` and Debian's ccache, runs the test command
+and then `make formal coverage mutants`. The tools are Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, Verible and Python 3.11 with NumPy
-and py3gpp 0.6.0. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
+and py3gpp 0.6.0. Where ccache is installed, every Verilator build compiles
+through it, with its cache in the build folder. `make synth` needs OpenROAD-flow-scripts in `$FLOW_HOME`.
 `JOBS` sets how many LDPC test entries run at once (4 by default, `.ci/run`
 uses every core).
 
