@@ -224,7 +224,7 @@ around and says so:
 | CBs with KP at most Z (both base graphs, Z from 2 to 64, every CRC at its smallest KP and at KP = Z, fillers, NCB below N, RV 0 then RV 2 combined) | 15 of 15 bit exact with the model | all | `make test` (ldpc_kp_small) |
 | CYCLES field of a CB held behind a stalled result port past 65,535 cycles | 65,535, checked exactly (the first CB gives 167 within its bound) | saturation at 65,535 | `make test` (ldpc_cycles_saturate) |
 | LANES = 384 with job and LLR gaps, result backpressure and resets in mid traffic (Z from 2 to 384, KP at most Z at Z = 384) | 8 CBs bit exact under gaps and backpressure around a reset during the first CB's decode, and the four reset rounds of ldpc_reset at LANES = 384 | all | `make test` (ldpc_reset_backpressure_384, ldpc_reset_384) |
-| LANES = 64 synthesized netlist with the cell and macro models, every LANES = 64 top-level test | 12 of 12 pass with the same check counts as the RTL | all | `make gls BLOCK=ldpc` |
+| LANES = 64 synthesized netlist with the cell and macro models, every LANES = 64 top-level test | 14 of 14 pass with the same check counts as the RTL | all | `make gls BLOCK=ldpc` |
 | LANES = 64 synthesized netlist from an unknown state, control outputs during and for 256 cycles after reset, no ready or valid high in reset | every output known (273 checks) | every cycle | `make gls BLOCK=ldpc` |
 | RTL against the fixed-point model at A1, A2 and A3 | 200 frames per point bit exact (A3: 400 CBs, RV 0 then RV 2 combined) | 200 frames per point | `make test` (ldpc_accuracy_a1, _a2, _a3) |
 | fixed-point loss at 1% block error rate, A1 (BG1, Z = 384, QPSK, E = 25,344) | −0.10 dB (1% at −0.12 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
