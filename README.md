@@ -231,7 +231,7 @@ around and says so:
 | fixed-point loss at 1% block error rate, A2 (BG2, Z = 104, KP = 1,040, 16QAM, E = 2,080) | 0.10 dB (1% at 7.70 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | fixed-point loss at 1% block error rate, A3 (A1's code, 256QAM, E = 9,392, RV 0 and RV 2 combined) | 0.06 dB (1% at 15.25 dB Es/N0) | within 0.25 dB | `make accuracy BLOCK=ldpc` |
 | mutants of `dv/ldpc/mutants/mutants.tsv` | 26 of 30 killed, 2 proved equivalent, 2 waived | every row killed or proved, at most 2 waived | `make mutants BLOCK=ldpc` |
-| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,744), 100% branches (604), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
+| line and branch coverage of rtl/ldpc and the shared primitives at LANES = 64, after listed exclusions | 100% lines (1,763), 100% branches (610), every cover point hit | 90% | `make coverage BLOCK=ldpc` |
 | standard cells outside macros at LANES = 64 (52 macros), whole block | 70,210 | (the target is set at LANES = 384) | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | worst setup slack, slow corner, before placement, LANES = 64 | +917 ps | not negative | `make synth BLOCK=ldpc SOP_LDPC_LANES=64` |
 | standard cells outside macros at LANES = 384 (174 macros), whole block | 224,941 (missed after two attempts; the first gave 247,128) | under 165,000 | `make synth BLOCK=ldpc` |
