@@ -1,6 +1,8 @@
 BUILD ?= build
 
-# Verilator's C++ compiles go through ccache where it is installed
+# Verilator's C++ compiles go through ccache where it is installed. The cache is in the
+# build folder, so an empty HOME works, and with the base folder set the mutants' copies
+# of the tree under the build folder hit the entries of the first build.
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)

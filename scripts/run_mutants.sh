@@ -134,11 +134,6 @@ build=$(realpath -m "${1:-build}")/mutants
 shift || true
 mkdir -p "$build"
 
-# every copy compiles the Verilator runtime and the unchanged modules again, so the
-# compiles go through ccache when it is installed and the caller has not chosen
-if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_BASEDIR=${CCACHE_BASEDIR:-$build}
-fi
 mapfile -t ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF {print $1}' "$table")
 (($#)) && ids=("$@")
 

@@ -917,17 +917,22 @@ module sop_ldpc_tb_top;
     check_registers();
   endtask
 
+  // random gaps on the job and LLR streams, random ready on the result port
+  function automatic void vary_streams(bit sources, bit sink);
+    u_job.vary_gaps = sources;
+    u_llr.vary_gaps = sources;
+    if (!sources) begin
+      u_job.gap_percent = 0;
+      u_llr.gap_percent = 0;
+    end
+    u_sink.vary_ready = sink;
+    if (!sink) u_sink.ready_percent = 100;
+  endfunction
+
   task automatic test_backpressure();
-    u_job.vary_gaps   = 1'b1;
-    u_llr.vary_gaps   = 1'b1;
-    u_sink.vary_ready = 1'b1;
+    vary_streams(1'b1, 1'b1);
     run_events();
-    u_job.vary_gaps = 1'b0;
-    u_job.gap_percent = 0;
-    u_llr.vary_gaps = 1'b0;
-    u_llr.gap_percent = 0;
-    u_sink.vary_ready = 1'b0;
-    u_sink.ready_percent = 100;
+    vary_streams(1'b0, 1'b0);
     check_registers();
   endtask
 
@@ -1248,9 +1253,7 @@ module sop_ldpc_tb_top;
     end
     limit = START_SLACK + bound_of(target) + desc.e;
 
-    u_job.vary_gaps = 1'b1;
-    u_llr.vary_gaps = 1'b1;
-    u_sink.vary_ready = 1'b1;
+    vary_streams(1'b1, 1'b1);
     run_events();
     check_registers();
 
@@ -1277,24 +1280,15 @@ module sop_ldpc_tb_top;
     // The job and LLR streams run without gaps while the block leaves reset,
     // because the first beats must be taken in the first cycles after it.
     assert_reset();
-    u_job.vary_gaps   = 1'b0;
-    u_job.gap_percent = 0;
-    u_llr.vary_gaps   = 1'b0;
-    u_llr.gap_percent = 0;
+    vary_streams(1'b0, 1'b1);
     repeat ($urandom_range(1, 6)) @(posedge clk);
     release_with_traffic(target);
 
     // the block decodes again under backpressure
-    u_job.vary_gaps = 1'b1;
-    u_llr.vary_gaps = 1'b1;
+    vary_streams(1'b1, 1'b1);
     foreach (list[i]) void'(submit(list[i]));
     wait_idle();
-    u_job.vary_gaps = 1'b0;
-    u_job.gap_percent = 0;
-    u_llr.vary_gaps = 1'b0;
-    u_llr.gap_percent = 0;
-    u_sink.vary_ready = 1'b0;
-    u_sink.ready_percent = 100;
+    vary_streams(1'b0, 1'b0);
     check_registers();
   endtask
 
