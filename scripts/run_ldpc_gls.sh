@@ -32,34 +32,6 @@ macros="dv/gls/fakeregfile_64x64.sv dv/ldpc/gls/fakeregfile_128x64.sv dv/ldpc/gl
   dv/ldpc/gls/fakeram7_2048x39.sv dv/ldpc/gls/fakeram_256x64.sv"
 mkdir -p "$out"
 
-# The testbench reads HARQ words from the behavioural RAM model, which the
-# netlist does not hold, so a copy reads them from the macro models instead.
-# The netlist keeps the default HARQ size, so the parameter is dropped.
-tb_top=$out/sop_ldpc_tb_top.sv
-awk '
-  /function automatic logic \[HARQ_W-1:0\] harq_word\(int address\);/ {
-    print "`include \"sop_ldpc_gls_harq_word.svh\""
-    replaced++
-    skip = 1
-    next
-  }
-  skip && /endfunction/ { skip = 0; next }
-  /^  sop_ldpc_top #\($/ {
-    getline parameter
-    getline instance
-    if (parameter !~ /^ *\.HARQ_WORDS\(HARQ_WORDS\)$/ || instance !~ /^  \) u_dut \($/) exit 1
-    print "  sop_ldpc_top u_dut ("
-    dropped++
-    next
-  }
-  !skip { print }
-  END { if (replaced != 1 || dropped != 1) exit 1 }
-' dv/ldpc/tb/sop_ldpc_tb_top.sv >"$tb_top" || {
-  echo "gls: the testbench no longer has the HARQ reader or the parameter this script replaces"
-  exit 1
-}
-tb_files=$(grep -v 'sop_ldpc_tb_top\.sv$' dv/ldpc/tb/tb.f)
-
 # degrees of the base-graph rows and the lifting sizes
 graph=$out/graph.txt
 python3 dv/ldpc/model/write_graph.py "$graph"
@@ -72,11 +44,11 @@ if [ ! -x "$model" ] || [ -n "$(find $inputs -newer "$model")" ]; then
   rm -f "$model"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique --timescale 1ns/100fs \
-    +define+SOP_LDPC_LANES=$lanes --top-module sop_ldpc_tb_top -j 2 -Wno-SPECIFYIGN \
+    +define+SOP_LDPC_LANES=$lanes +define+SOP_LDPC_GLS --top-module sop_ldpc_tb_top -j 2 -Wno-SPECIFYIGN \
     --Mdir "$out/obj_tb" -I"$root/dv/ldpc/gls" \
     $packages $logic_cells "$cells/empty.v" $macros \
     dv/gls/DFFHQx4_ASAP7_75t_R.sv dv/gls/ICGx1_ASAP7_75t_R.sv \
-    "$netlist" $tb_files "$tb_top" >"$out/build_tb.log" 2>&1 || {
+    "$netlist" -f dv/ldpc/tb/tb.f >"$out/build_tb.log" 2>&1 || {
     tail -40 "$out/build_tb.log"
     echo "gls: netlist testbench build failed"
     exit 1

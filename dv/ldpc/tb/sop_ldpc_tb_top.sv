@@ -46,9 +46,13 @@ module sop_ldpc_tb_top;
 
   logic              irq;
 
-  sop_ldpc_top #(
-      .HARQ_WORDS(HARQ_WORDS)
-  ) u_dut (
+  // the netlist has no parameters and keeps the default HARQ size, which REG_HARQ_WORDS reports
+`ifdef SOP_LDPC_GLS
+  `define SOP_LDPC_TB_DUT_PARAMETERS
+`else
+  `define SOP_LDPC_TB_DUT_PARAMETERS .HARQ_WORDS(HARQ_WORDS)
+`endif
+  sop_ldpc_top #(`SOP_LDPC_TB_DUT_PARAMETERS) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_axil_awvalid(axil_awvalid),
@@ -789,11 +793,15 @@ module sop_ldpc_tb_top;
     repeat (4) @(posedge clk);
   endtask
 
+`ifdef SOP_LDPC_GLS
+  `include "sop_ldpc_gls_harq_word.svh"
+`else
   // HARQ word through the behavioural models of the two banks
   function automatic logic [HARQ_W-1:0] harq_word(int address);
     if (address % 2 == 0) return HARQ_W'(u_dut.u_harq.u_bank0.mem[address/2]);
     return HARQ_W'(u_dut.u_harq.u_bank1.mem[address/2]);
   endfunction
+`endif
 
   task automatic check_sync(int sync);
     wait_idle();
