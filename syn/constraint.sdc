@@ -53,12 +53,12 @@ set unit_splits {
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 set top_name [current_design]
-if {$top_name in {sop_top sop_ldpc_top}} {
+if {$top_name in {sop_top sop_ldpc_top sop_cfe_top}} {
   set chip_pins [delete_from_list [all_inputs] [get_ports i_clk]]
   set chip_pins [concat $chip_pins [all_outputs]]
   set reference {}
 } else {
-  set chip_pins [get_ports -quiet {i_rst_n i_axil_* o_axil_* i_job_* o_job_* i_res_* o_res_* o_irq i_llr_* o_llr_*}]
+  set chip_pins [get_ports -quiet {i_rst_n i_axil_* o_axil_* i_job_* o_job_* i_res_* o_res_* o_irq i_llr_* o_llr_* i_re_* o_re_*}]
 
   # time the pins from the clock at one flop of the unit, because the flops at the other
   # end sit on the same balanced tree. timed from the clock pin, every input would need
