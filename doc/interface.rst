@@ -207,7 +207,9 @@ Offset  Name           Access  Reset        Fields
 0x0C    STATUS         RO      0            [4:0] DESC_COUNT, descriptors in
                                             the queue; [8] LOAD_BUSY;
                                             [9] DECODE_BUSY;
-                                            [10] RESULT_PENDING
+                                            [10] RESULT_PENDING, a result
+                                            whose last beat has not been
+                                            taken
 0x10    IRQ_STATUS     W1C     0            [0] DONE, a pass, fail or early
                                             stop result was written;
                                             [1] ERROR, a bad-descriptor or
@@ -226,13 +228,16 @@ Offset  Name           Access  Reset        Fields
 
 Counters are 32-bit and wrap. A result counts when it is written into the
 result queue, which is also when its interrupt status bit is set. ``o_irq`` is
-high while any IRQ_STATUS bit and its enable are both set.
+high while any IRQ_STATUS bit and its enable are both set. Writing 1 to
+ERR_CAPTURE.VALID clears VALID and keeps TAG and STATUS.
 
 Bus rules
 ~~~~~~~~~
 
-- AWREADY and WREADY are independent. A write takes effect when both its
-  address and its data have been taken, and its response follows.
+- AWREADY and WREADY are independent. A write takes effect in the cycle
+  after the later of its address and data transfers or, while an earlier
+  write response is still waiting then, in the cycle in which that response
+  is taken. Its response follows.
 - RVALID is asserted in the cycle after the read address is taken.
 - Byte lanes whose WSTRB bit is 0 are not written.
 - An access to an unmapped offset returns SLVERR. A read of it returns 0 and a
@@ -284,5 +289,6 @@ At N = 512 and K = 140 this is 2,244 cycles, and at N = 32 and K = 1 it is 161.
 The CYCLES field of the result never exceeds it.
 
 Before its decode starts a candidate waits for at most one decode ahead of it
-and for its own load. The bound holds under backpressure on both streams and
+and for its own load, which ends at most 100 cycles after its packet's last
+beat. The bound holds under backpressure on both streams and
 after a reset.

@@ -73,8 +73,9 @@ endif
 
 # the LDPC units' clock trees are built without sink clustering. With clustering, the
 # macro sinks of sop_ldpc_harq got their own tree that arrived about 180 ps after the
-# register tree, and hold repair ran out of buffers; without it the worst hold slack
-# before repair was -58 ps
+# register tree, and hold repair stopped at its buffer limit with -424 ps left at the
+# banks' data inputs. Without it the worst hold slack before repair was -1,241 ps at
+# the HARQ banks and -447 ps at the core's APP memory. Neither tree closes hold yet.
 ifeq ($(SOP_BLOCK),ldpc)
   export CTS_ARGS = -repair_clock_nets
 endif

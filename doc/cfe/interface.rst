@@ -323,13 +323,14 @@ Flow control and buffers
 ------------------------
 
 The candidate queue holds 16 candidates and the CORESET queue 2 CORESET
-descriptors that wait for their RE packet. The job input stalls while the
+descriptors whose load has not started. The job input stalls while the
 queue that the next descriptor needs is full, and while a CORESET
 descriptor's setup runs. The setup takes 13 cycles. A CORESET descriptor also
 waits while a buffer still holds the CORESET accepted eight CORESET
 descriptors before it, because the block numbers CORESETs modulo 8 to find
 their buffers. This needs seven later CORESETs to be loaded or dropped while
-that buffer is held.
+that buffer is held. Both waits of a CORESET descriptor, for room in its
+queue and for its buffer, hold the descriptor's second beat.
 
 The block holds two CORESET buffers. A good CORESET takes a free buffer when
 its load starts, which is after the previous packet's TLAST. The load first
@@ -369,9 +370,10 @@ Offset  Name             Access  Reset        Fields
                                               every counter, reads 0;
                                               [1] TWO_ANT, two receive antennas
 0x0C    GAIN             RW      0x00001800   [15:0] G
-0x10    STATUS           RO      0            [1:0] CORESETs waiting for their
-                                              packet; [6:2] candidates in the
-                                              queue; [9:8] buffer 0 state;
+0x10    STATUS           RO      0            [1:0] CORESETs whose load has
+                                              not started; [6:2] candidates
+                                              in the queue; [9:8] buffer 0
+                                              state;
                                               [11:10] buffer 1 state;
                                               [12] LOAD_BUSY; [13] STAGE1_BUSY;
                                               [14] STAGE2_BUSY; [17:15] job-out
@@ -412,22 +414,25 @@ Kind      Name             Event
 An error is counted, sets its status bit and can be captured in the cycle of
 its event in this table, which is the cycle that the table of simultaneous
 requests refers to. A candidate finishes when the last beat of its packet is
-taken, or when its E = 0 descriptor is written into the job-out queue. Each finished candidate
-counts in CNT_CANDIDATES and sets DONE. For kinds 3 to 6 ERR_CAPTURE.TAG is
-the candidate's tag, and for kinds 1 and 2 it is the CORESET's number (the
-count of CORESET descriptors accepted before it since reset, modulo 2^16). The
-first error is the first in time. Where the flow does not order two errors,
-such as the E = 0 descriptor of an unbound candidate and the acceptance of a
-later bad CORESET descriptor, the one captured depends on timing.
-Counters are 32 bits and wrap. ``o_irq`` is high while any IRQ_STATUS bit and
-its enable are both set.
+taken, or when its E = 0 descriptor is written into the job-out queue. Each
+finished candidate counts in CNT_CANDIDATES and sets DONE in the cycle after
+its last beat is taken, or in the cycle in which its E = 0 descriptor is
+written. For kinds 3 to 6 ERR_CAPTURE.TAG is the candidate's tag, and for
+kinds 1 and 2 it is the CORESET's number (the count of CORESET descriptors
+accepted before it since reset, modulo 2^16). The first error is the first in
+time. Where the flow does not order two errors, such as the E = 0 descriptor
+of an unbound candidate and the acceptance of a later bad CORESET descriptor,
+the one captured depends on timing. Writing 1 to ERR_CAPTURE.VALID clears
+VALID and keeps TAG and KIND. Counters are 32 bits and wrap. ``o_irq`` is high
+while any IRQ_STATUS bit and its enable are both set.
 
 Bus rules
 ~~~~~~~~~
 
 - AWREADY and WREADY are independent. A write takes effect in the cycle
-  after the later of its address and data transfers, and its response
-  follows.
+  after the later of its address and data transfers or, while an earlier
+  write response is still waiting then, in the cycle in which that response
+  is taken. Its response follows.
 - RVALID is asserted in the cycle after the read address is taken.
 - Byte lanes whose WSTRB bit is 0 are not written.
 - An access to an unmapped offset returns SLVERR. A read of it returns 0 and a

@@ -303,7 +303,8 @@ Counters are 32-bit and wrap. A result counts in the cycle in which its header
 is taken, which is also when its interrupt status bit is set. ``o_irq`` is
 high while any IRQ_STATUS bit and its enable are both set. DESC_COUNT counts
 the descriptors in the queue. A 17th descriptor can be taken while one waits
-in setup, so the job port takes up to 17 descriptors before it stalls.
+in setup, and an 18th while a CB waits in the combine stage for its packet,
+so with no packet sent the job port takes 18 descriptors before it stalls.
 RESULT_PENDING is 1 while a result whose last beat has not been taken is in
 the block. Writing 1 to ERR_CAPTURE.VALID clears VALID and keeps TAG and
 STATUS.
@@ -311,9 +312,10 @@ STATUS.
 Bus rules
 ~~~~~~~~~
 
-- AWREADY and WREADY are independent. A write takes effect in the first
-  cycle after both its address and its data have been taken in which no
-  earlier write response is waiting, and its response follows.
+- AWREADY and WREADY are independent. A write takes effect in the cycle
+  after the later of its address and data transfers or, while an earlier
+  write response is still waiting then, in the cycle in which that response
+  is taken. Its response follows.
 - Address bits [1:0] are ignored.
 - RVALID is asserted in the cycle after the read address is taken.
 - Byte lanes whose WSTRB bit is 0 are not written.

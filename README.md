@@ -111,7 +111,7 @@ sionna or torch.
 | figure | result | target | measured by |
 |---|---|---|---|
 | latency, N = 512, K = 140, last LLR beat to result header | 2,220 to 2,270 cycles (worst at E = 257) | at most 2,400 | `make test` (top_latency) |
-| 48 candidates N = 512, K = 140 back to back | 106,425 cycles | at most 120,000 | `make test` (top_throughput) |
+| 48 candidates N = 512, K = 140 back to back, from the first descriptor's acceptance to the last result beat | 106,425 cycles | at most 120,000 | `make test` (top_throughput) |
 | noiseless candidates, every N and mode | 96 of 96 pass with their payload | all | `make test` (top_noiseless) |
 | noisy candidates against the fixed-point model | 40 of 40 bit exact | all | `make test` (top_noisy) |
 | RTL against the fixed-point model at the two accuracy points | 400 of 400 bit exact (200 frames per point) | 200 frames per point | `make test` (top_accuracy) |
@@ -217,8 +217,8 @@ around and says so:
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| T1: 16 CBs of BG1, Z = 384, KP = 8,448, QPSK, E = 25,344, 46 layers, 8 iterations without early stop | 73,369 cycles (589 Mbit/s of CB bits) | at most 86,500 cycles (500 Mbit/s) | `make test` (ldpc_t1) |
-| T2: 16 CBs of the same code, 256QAM, E = 9,392, 5 layers, 8 iterations without early stop | 24,192 cycles (1.79 Gbit/s) | at most 28,800 cycles (1.5 Gbit/s) | `make test` (ldpc_t2) |
+| T1: 16 CBs of BG1, Z = 384, KP = 8,448, QPSK, E = 25,344, 46 layers, 8 iterations without early stop, from the first descriptor's first beat accepted to the last result beat | 73,369 cycles (589 Mbit/s of CB bits) | at most 86,500 cycles (500 Mbit/s) | `make test` (ldpc_t1) |
+| T2: 16 CBs of the same code, 256QAM, E = 9,392, 5 layers, 8 iterations without early stop, from the first descriptor's first beat accepted to the last result beat | 24,192 cycles (1.79 Gbit/s) | at most 28,800 cycles (1.5 Gbit/s) | `make test` (ldpc_t2) |
 | latency of one T1 CB on an idle decoder, last LLR beat to result header | 4,392 cycles | at most 5,000 | `make test` (ldpc_latency) |
 | noiseless py3gpp CBs at LANES = 384 (both base graphs, every set index at its smallest and largest Z, Z = 2 and 384, fillers, every QM and RV, E below and above NCB, NCB below N, 4 and all layers) | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless) |
 | the same kind of set with Z up to 64 at LANES = 64 | 42 of 42 pass with their payload | all | `make test` (ldpc_noiseless_small) |
@@ -392,9 +392,9 @@ shortening.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| F1: 32 AL-16 candidates from one loaded CORESET (2 antennas, 3 symbols, 96 RBs, interleaved, L = 6, R = 2), first descriptor to last LLR beat | 27,789 cycles | at most 32,000 | `make test` (cfe_f1) |
-| F2: 44 AL-1 candidates from the same CORESET | 2,420 cycles | at most 3,520 | `make test` (cfe_f2) |
-| F3: one AL-16 candidate on an idle block with its CORESET loaded, 1 and 3 symbols | 1,005 cycles each | at most 1,100 | `make test` (cfe_f3) |
+| F1: 32 AL-16 candidates from one loaded CORESET (2 antennas, 3 symbols, 96 RBs, interleaved, L = 6, R = 2), from the first candidate descriptor beat accepted to the last soft-bit beat | 27,789 cycles | at most 32,000 | `make test` (cfe_f1) |
+| F2: 44 AL-1 candidates from the same CORESET, from the first candidate descriptor beat accepted to the last soft-bit beat | 2,420 cycles | at most 3,520 | `make test` (cfe_f2) |
+| F3: one AL-16 candidate on an idle block with its CORESET loaded, 1 and 3 symbols, from the candidate descriptor's first beat accepted to its last soft-bit beat | 1,005 cycles each | at most 1,100 | `make test` (cfe_f3) |
 | F4: last RE beat to the first LLR beat of a queued candidate, 1 and 3 symbols | 94 cycles each | at most 200 | `make test` (cfe_f4) |
 | F5: CORESET setup before the first RE beat, and stalls inside a packet, on CORESETs far from common RB 0 with bitmap gaps and 1 to 3 symbols | 33 and 37 cycles, 0 stalls | at most 200, then one beat a cycle | `make test` (cfe_f5) |
 | RTL against the fixed-point model (every job-out descriptor, LLR beat and register): every mapping, L, R and duration, bitmap gaps, CORESET 0, shifts 0 and 274, one antenna, saturation, every error kind, gaps and backpressure, register rules, resets alone and in mid-load and mid-output | 14 top-level tests bit exact | all | `make test` (cfe_basic to cfe_reset_output) |
