@@ -1212,10 +1212,10 @@ Unit                Budget   First      Second
 ``sop_cfe_load``    6,000    5,986      6,048
 ``sop_cfe_buffer``  1,500    198        198
 ``sop_cfe_map``     4,000    3,952      3,986
-``sop_cfe_est``     5,500    8,178      5,237
-``sop_cfe_eq``      9,500    15,203     13,429
-``sop_cfe_top``     500      1,685      1,685
-total               34,500   41,423     36,799
+``sop_cfe_est``     5,500    8,178      5,226
+``sop_cfe_eq``      9,500    15,203     14,001
+``sop_cfe_top``     500      1,685      1,688
+total               34,500   41,423     37,363
 =================== ======== ========== ==========
 
 The two columns are the block as first built and after a second round of

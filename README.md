@@ -403,7 +403,7 @@ shortening.
 | cycle bound of `doc/cfe/interface.rst` on every candidate of the runs with ready outputs | worst 15,567 cycles | at most 16,960 | `make test` |
 | Gold sequence against py3gpp `nrPRBS` at 64 and 8 bits a step | 1,709 checks | all | `make test` (cfe_unit_prbs) |
 | mapper against the model's CCE-to-REG mapping, every legal geometry at small sizes and every candidate position | 43,015 checks | all | `make test` (cfe_unit_map) |
-| standard cells outside macros (25 macros), whole block | 36,799 (missed after two attempts; the first gave 41,423) | under 35,000 | `make synth BLOCK=cfe` |
+| standard cells outside macros (25 macros), whole block | 37,363 (missed after two attempts; the first gave 41,423) | under 35,000 | `make synth BLOCK=cfe` |
 | worst setup slack, slow corner, before placement | +666 ps | not negative | `make synth BLOCK=cfe` |
 | fixed-point loss at 1% block error rate against the floating-point model of the same estimator, P1 (AL 8, K = 40, E = 864, 2 antennas, 2-symbol CORESET of 48 RBs, interleaved L = 6, R = 2, AWGN) | 0.07 dB (1% at -6.54 dB Es/N0) | at most 0.2 dB | `make accuracy BLOCK=cfe` |
 | the same at P2 (AL 4, K = 60, E = 432, 2 antennas, 1-symbol CORESET of 96 RBs, interleaved L = 2, R = 3, TDL-C 300 ns, one fading draw per frame) | 0.01 dB (1% at 1.50 dB Es/N0) | at most 0.2 dB | `make accuracy BLOCK=cfe` |
@@ -420,9 +420,9 @@ every candidate of every top-level run whose outputs are always ready.
 ### Known issues
 
 - Area: the block misses its target of under 35,000 standard cells outside
-  macros after two attempts. The best figure is 36,799 cells from
+  macros after two attempts. The best figure is 37,363 cells from
   `make synth BLOCK=cfe` (the first attempt gave 41,423). The equalizer
-  (13,429 against a budget of 9,500) is the unit over its budget, mostly in
+  (14,001 against a budget of 9,500) is the unit over its budget, mostly in
   its six combining multiplies and two 25 x 12 gain multiplies, and the nets
   between units carry about 1,700 cells of buffers. The table is in
   `doc/cfe/design.rst`, section Area.
