@@ -537,18 +537,19 @@ module sop_cfe_map
   assign o_rb_last  = rb_last_r;
 
 `ifndef SYNTHESIS
-  int       bundles_sent;
-  int       entries_sent;
-  int       entries_expected;
-  map_job_t map_job_q;
-  logic     walk_start;
+  int   bundles_sent;
+  int   entries_sent;
+  int   entries_expected;
+  logic walk_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bundles_sent     <= 0;
       entries_sent     <= 0;
       entries_expected <= 0;
+      walk_start       <= 1'b0;
     end else begin
+      walk_start <= (s1_state_r == S1_MERGE);
       if (o_map_ready && i_map_valid) begin
         bundles_sent <= 0;
       end else if (o_bundle_valid && i_bundle_ready) begin
@@ -563,15 +564,11 @@ module sop_cfe_map
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    map_job_q  <= i_map_job;
-    walk_start <= (s1_state_r == S1_MERGE);
-  end
-
   a_map_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_map_valid && !o_map_ready
-  ) |-> i_map_valid && i_map_job == map_job_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_map_valid && !o_map_ready |=> i_map_valid && $stable(
+      i_map_job
+  ));
   a_bundle_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bundle_valid && !i_bundle_ready |=> o_bundle_valid && $stable(
