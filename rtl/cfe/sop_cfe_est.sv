@@ -600,6 +600,8 @@ module sop_cfe_est
   assign o_eq_est.half  = failed_r ? 1'b0 : cand_half_r;
 
 `ifndef SYNTHESIS
+  localparam int PAST_DEPTH_W = $clog2(READ_LATENCY + 1);
+
   logic [CAND_RB_MAX-1:0] written;
   int                     reads_issued;
   int                     reads_returned;
@@ -615,6 +617,17 @@ module sop_cfe_est
       end
       reads_issued   <= reads_issued + int'(read_issue);
       reads_returned <= reads_returned + int'(returned);
+    end
+  end
+
+  // cycles since reset, so that $past never looks back across one
+  logic [PAST_DEPTH_W-1:0] past_depth_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_depth_r <= '0;
+    end else if (past_depth_r != PAST_DEPTH_W'(READ_LATENCY)) begin
+      past_depth_r <= past_depth_r + 1'b1;
     end
   end
 
@@ -656,8 +669,11 @@ module sop_cfe_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eq_valid && !failed_r |-> $countones(
       written
   ) == (CCE_REGS << cand_r.al_log) / int'(geom_r.duration));
+  // The depth is tested in the antecedent, which is sampled, and not in disable iff, whose
+  // condition is read at its current value and would open the check a cycle early.
   a_reads_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) returned == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_depth_r == PAST_DEPTH_W'(READ_LATENCY) |-> returned == $past(
       read_issue, READ_LATENCY
   ) && reads_returned <= reads_issued);
   a_reads_all :
