@@ -366,6 +366,39 @@ package sop_cfe_tb_pkg;
     function automatic bit two_antennas();
       return regs["CTRL"][CTRL_TWO_ANT];
     endfunction
+
+    // One CORESET with its candidates, to run alone. Only CTRL and GAIN are
+    // carried over, because the expected counters belong to the whole set, and
+    // a parse failure is left in the part's error.
+    function automatic vector_set coreset_part(int coreset);
+      vector_set part = new($sformatf("%s, CORESET %0d", folder, coreset));
+      int first = coreset_first_beat[coreset];
+      part.job.push_back(job[first]);
+      part.job.push_back(job[first+1]);
+      for (int beat = 0; beat < re_packet_beats[coreset]; beat++) begin
+        part.re.push_back(re[re_packet_first[coreset]+beat]);
+        part.re_last.push_back(re_last[re_packet_first[coreset]+beat]);
+      end
+
+      for (int i = 0; i < candidates(); i++) begin
+        int packet = cand_packet[i];
+        if (cand_coreset[i] != coreset) continue;
+        part.job.push_back(job[cand_first_beat[i]]);
+        part.job.push_back(job[cand_first_beat[i]+1]);
+        part.jobout.push_back(jobout[i]);
+        if (packet < 0) continue;
+        for (int beat = 0; beat < packet_beats[packet]; beat++) begin
+          part.llr.push_back(llr[packet_first[packet]+beat]);
+          part.llr_last.push_back(llr_last[packet_first[packet]+beat]);
+        end
+      end
+
+      part.regs["CTRL"] = regs["CTRL"];
+      part.regs["GAIN"] = regs["GAIN"];
+      part.info_candidates = part.jobout.size();
+      void'(part.parse());
+      return part;
+    endfunction
   endclass
   /* verilator lint_on DECLFILENAME */
 
