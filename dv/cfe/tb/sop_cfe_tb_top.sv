@@ -649,6 +649,42 @@ module sop_cfe_tb_top;
     check_registers(second);
   endtask
 
+  // Each CORESET runs alone and is cut by a one-cycle reset at every third delay
+  // from the edge that takes its last RE beat to the edge that samples the reset.
+  // The phase turns per CORESET, so every three CORESETs cover each delay once.
+  localparam int CUT_LATEST = 200;
+  localparam int CUT_STEP = 3;
+
+  task automatic test_reset_candidates(vector_set vectors);
+    int cuts = 0;
+    outputs_ready = 1'b1;
+    foreach (vectors.coreset_first_beat[coreset]) begin
+      vector_set part = vectors.coreset_part(coreset);
+      int first = vectors.coreset_first_beat[coreset];
+      int duration = coreset_duration(vectors.job[first]);
+      string mapping = MAP_KIND_NAME[map_kind(vectors.job[first], vectors.job[first+1])];
+      if (part.error != "") fail_now(part.error);
+      $display("CORESET %0d: DURATION %0d, %s, %0d candidates", coreset, duration, mapping,
+               part.candidates());
+      for (int delay = 1 + coreset % CUT_STEP; delay <= CUT_LATEST; delay += CUT_STEP) begin
+        assert_reset();
+        restart_with(part, 0);
+        while (re_last_beat(0) < 0 || cycle < re_last_beat(0) + longint'(delay) - 1) @(posedge clk);
+        $display("[%0d] reset, delay %0d from the last RE beat of CORESET %0d", cycle + 1, delay,
+                 coreset);
+        cuts++;
+      end
+
+      // the whole set after the last cut
+      assert_reset();
+      restart_with(vectors, 0);
+      wait_done();
+      check_candidates(1'b1);
+      check_registers(vectors);
+    end
+    $display("%0d resets after a CORESET's last RE beat", cuts);
+  endtask
+
   // candidates are held back until their CORESET has loaded
   task automatic push_loaded(vector_set vectors);
     start_run(vectors);
@@ -1216,6 +1252,7 @@ module sop_cfe_tb_top;
       "reset": test_reset(first);
       "reset_load": test_reset_load(first, second);
       "reset_output": test_reset_output(first, second);
+      "reset_candidates": test_reset_candidates(first);
       "f1", "f2", "f3", "f4", "f5": test_perf(first, test_name);
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
