@@ -65,7 +65,8 @@ Plan review
      - The specification requires the RE source and the output consumer to be
        reset with the front end and states what a reset does to packets in
        flight.
-     - ``cfe_system_reset``, ``cfe_reset_load``, ``cfe_reset_output``
+     - ``cfe_system_reset``, ``cfe_reset_load``, ``cfe_reset_output``,
+       ``cfe_reset_candidates``
    * - c1
      - A register-file estimate memory of 82,944 bits alone exceeds the area
        target.

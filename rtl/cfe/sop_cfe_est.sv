@@ -669,8 +669,6 @@ module sop_cfe_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eq_valid && !failed_r |-> $countones(
       written
   ) == (CCE_REGS << cand_r.al_log) / int'(geom_r.duration));
-  // The depth is tested in the antecedent, which is sampled, and not in disable iff, whose
-  // condition is read at its current value and would open the check a cycle early.
   a_reads_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     past_depth_r == PAST_DEPTH_W'(READ_LATENCY) |-> returned == $past(

@@ -367,9 +367,8 @@ package sop_cfe_tb_pkg;
       return regs["CTRL"][CTRL_TWO_ANT];
     endfunction
 
-    // One CORESET with its candidates, to run alone. Only CTRL and GAIN are
-    // carried over, because the expected counters belong to the whole set, and
-    // a parse failure is left in the part's error.
+    // one CORESET with its candidates, to run alone. only CTRL and GAIN are
+    // carried over, because the expected counters belong to the whole set
     function automatic vector_set coreset_part(int coreset);
       vector_set part = new($sformatf("%s, CORESET %0d", folder, coreset));
       int first = coreset_first_beat[coreset];

@@ -649,9 +649,9 @@ module sop_cfe_tb_top;
     check_registers(second);
   endtask
 
-  // Each CORESET runs alone and is cut by a one-cycle reset at every third delay
-  // from the edge that takes its last RE beat to the edge that samples the reset.
-  // The phase turns per CORESET, so every three CORESETs cover each delay once.
+  // each CORESET runs alone, cut by a one-cycle reset at every third delay from
+  // the edge that takes its last RE beat to the edge that samples the reset. the
+  // phase turns per CORESET, so every three CORESETs cover each delay once.
   localparam int CUT_LATEST = 200;
   localparam int CUT_STEP = 3;
 

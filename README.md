@@ -397,7 +397,7 @@ shortening.
 | F3: one AL-16 candidate on an idle block with its CORESET loaded, 1 and 3 symbols, from the candidate descriptor's first beat accepted to its last soft-bit beat | 1,005 cycles each | at most 1,100 | `make test` (cfe_f3) |
 | F4: last RE beat to the first LLR beat of a queued candidate, 1 and 3 symbols | 94 cycles each | at most 200 | `make test` (cfe_f4) |
 | F5: CORESET setup before the first RE beat, and stalls inside a packet, on CORESETs far from common RB 0 with bitmap gaps and 1 to 3 symbols | 33 and 37 cycles, 0 stalls | at most 200, then one beat a cycle | `make test` (cfe_f5) |
-| RTL against the fixed-point model (every job-out descriptor, LLR beat and register): every mapping, L, R and duration, bitmap gaps, CORESET 0, shifts 0 and 274, one antenna, saturation, every error kind, gaps and backpressure, register rules, resets alone and in mid-load and mid-output | 14 top-level tests bit exact | all | `make test` (cfe_basic to cfe_reset_output) |
+| RTL against the fixed-point model (every job-out descriptor, LLR beat and register): every mapping, L, R and duration, bitmap gaps, CORESET 0, shifts 0 and 274, one antenna, saturation, every error kind, gaps and backpressure, register rules, resets alone, in mid-load, in mid-output and at 400 points while candidates are mapped and estimated | 15 top-level tests bit exact | all | `make test` (cfe_basic to cfe_reset_candidates) |
 | RTL against the fixed-point model at P1 and P2 | 200 frames per point bit exact | 200 frames per point | `make test` (cfe_accuracy_p1, _p2) |
 | noiseless candidates of every AL and mapping through `sop_top`, a wrong RNTI, failed candidates, and resets of both blocks in mid-packet | 17 of 17 results as expected and in order: 14 noiseless candidates decoded with their payload and a pass, the wrong RNTI stopped early, 2 failed candidates gave bad-descriptor results | all | `make test` (cfe_system, cfe_system_reset) |
 | cycle bound of `doc/cfe/interface.rst` on every candidate of the runs with ready outputs | worst 15,567 cycles | at most 16,960 | `make test` |
