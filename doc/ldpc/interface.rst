@@ -377,5 +377,8 @@ Here C = kb + LAYERS is the number of loaded columns, d_l is the number of
 edges of base-graph row l and the sum runs over the decoded layers, and
 I = ceil(KP/Z) is the number of columns read out. The CYCLES field of the
 result never exceeds it then. Before its load starts a CB waits for at most
-the readout of the CB ahead of it and for its own combine. Backpressure on the
+the readout of the CB ahead of it and for its own combine, which ends at most
+19·ceil(R/32) + 18·ceil(32/Z) + 170 cycles after its last LLR beat, or after
+the end of the load of the CB ahead when that load ends later. Here
+R = ceil(NCB/Z)·W is the number of region words. Backpressure on the
 job and LLR streams does not change the bound, and it holds after a reset.

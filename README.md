@@ -322,6 +322,11 @@ rounding to 6 bits.
   allows.
 - No test checks a CYCLES value against the load start, which the ports do
   not show.
+- No test checks the combine length of the specification's Cycle bound
+  section. The figure was derived from the design and measured by a
+  testbench monitor that is not committed, on the 27 top-level tests and on
+  sweeps of Z, QM, E, NCB and MODE (about 58,000 CBs): the largest was 430
+  cycles against 477 at Z = 2 and QM = 8, and 490 against 663 at Z = 384.
 - The accuracy run was made on a loaded machine in about 23 minutes, and the
   demapper scale of 64QAM was not measured.
 
