@@ -414,7 +414,7 @@ shortening.
 | the same at P2 (AL 4, K = 60, E = 432, 2 antennas, 1-symbol CORESET of 96 RBs, interleaved L = 2, R = 3, TDL-C 300 ns, one fading draw per frame) | 0.01 dB (1% at 1.50 dB Es/N0) | at most 0.2 dB | `make accuracy BLOCK=cfe` |
 | loss of the floating-point estimator against perfect channel knowledge, P1 and P2 | 1.79 dB and 3.92 dB | none (reported) | `make accuracy BLOCK=cfe` |
 | mutants of `dv/cfe/mutants/mutants.tsv` | 28 of 30 killed, 2 waived as equivalent | every row killed or proved, at most 2 waived | `make mutants BLOCK=cfe` |
-| line and branch coverage of rtl/cfe and the shared primitives over the 21 top-level tests, after listed exclusions | 100% lines (1,567), 100% branches (470) | 90% | `make coverage BLOCK=cfe` |
+| line and branch coverage of rtl/cfe and the shared primitives over the 22 top-level tests, after listed exclusions | 100% lines (1,571), 100% branches (472) | 90% | `make coverage BLOCK=cfe` |
 
 The accuracy figures come from `dv/cfe/model/ACCURACY.txt` (600 frames per
 Es/N0 point, a fit around 1%, G = 6144, which is the reset value of GAIN and
