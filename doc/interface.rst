@@ -290,5 +290,4 @@ The CYCLES field of the result never exceeds it.
 
 Before its decode starts a candidate waits for at most one decode ahead of it
 and for its own load, which ends at most 100 cycles after its packet's last
-beat. The bound holds under backpressure on both streams and
-after a reset.
+beat. The bound holds under backpressure on both streams and after a reset.
