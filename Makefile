@@ -152,9 +152,12 @@ coverage-cfe:
 mutants-cfe:
 	bash scripts/run_mutants.sh --block cfe $(BUILD)/cfe
 
-# the front end's netlist and layout runs are not built yet and fail, so that a
-# default run never passes without them
-gls-cfe pnr-cfe:
+pnr-cfe:
+	bash syn/run_pnr.sh $(BUILD)/cfe cfe sop_cfe_top
+
+# the front end's netlist run is not built yet and fails, so that a default run
+# never passes without it
+gls-cfe:
 	@echo "$@: not built yet for the control-channel front end"
 	@exit 1
 

@@ -65,10 +65,15 @@ ifeq ($(DESIGN_NAME),sop_pathmem)
   export CORE_UTILIZATION = 35
 endif
 
-# extraction after routing left flop-to-macro hold paths of these units up to 1 ps
+# extraction after routing left flop-to-macro hold paths of these units up to 3 ps
 # short at the BC corner, so their hold is repaired with a margin
-ifneq ($(filter $(DESIGN_NAME),sop_pathmem sop_pattern),)
+ifneq ($(filter $(DESIGN_NAME),sop_pathmem sop_pattern sop_ldpc_host),)
   export HOLD_SLACK_MARGIN = 20
+endif
+
+# the LDPC rate recovery's output pins missed hold at BC by 14 ps after routing
+ifeq ($(DESIGN_NAME),sop_ldpc_ratercv)
+  export HOLD_SLACK_MARGIN = 40
 endif
 
 # the LDPC units' clock trees are built without sink clustering. With clustering, the
