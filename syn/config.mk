@@ -76,6 +76,14 @@ ifeq ($(DESIGN_NAME),sop_ldpc_ratercv)
   export HOLD_SLACK_MARGIN = 40
 endif
 
+# routing took about 8 ps from the lanes' setup slack at WC, on the path from the
+# APP input through a lane's V2C adder, and 5 ps from their hold at BC into the
+# record memory, so both are repaired with a margin
+ifeq ($(DESIGN_NAME),sop_ldpc_lanes)
+  export SETUP_SLACK_MARGIN = 40
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # the LDPC units' clock trees are built without sink clustering. With clustering, the
 # macro sinks of sop_ldpc_harq got their own tree that arrived about 180 ps after the
 # register tree, and hold repair stopped at its buffer limit with -424 ps left at the
