@@ -90,4 +90,18 @@ ifeq ($(DESIGN_NAME),sop_ldpc_core)
   export CORE_UTILIZATION = 20
 endif
 
+# the front end is floorplanned by hand. The default die put the clock pin and the macro
+# clock pins far from the registers, and the chip pins, timed from i_clk, paid for the
+# insertion delay with hold buffers at the inputs and setup at the outputs.
+ifeq ($(DESIGN_NAME),sop_cfe_top)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 231 388
+  export CORE_AREA = 1.08 1.08 229.92 386.88
+  export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/cfe_macros.tcl
+  export IO_CONSTRAINTS = $(SOP_ROOT)/syn/cfe_pins.tcl
+  # dummy loads added to balance sink clusters could not be legalized next to the macros
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+  export PLACE_PINS_ARGS = -exclude top:0-204 -exclude bottom:0-204 -exclude left:0-169 -exclude left:219-388
+endif
+
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
