@@ -85,4 +85,12 @@ ifeq ($(DESIGN_NAME),sop_ldpc_core)
   export CORE_UTILIZATION = 20
 endif
 
+# the HARQ banks are placed by hand, so that their clock pins sit next to the cells
+ifeq ($(DESIGN_NAME),sop_ldpc_harq)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 285.6 375.6
+  export CORE_AREA = 1.08 1.08 284.52 374.52
+  export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_harq_macros.tcl
+endif
+
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
