@@ -91,6 +91,9 @@ ifeq ($(DESIGN_NAME),sop_ldpc_harq)
   export DIE_AREA = 0 0 285.6 375.6
   export CORE_AREA = 1.08 1.08 284.52 374.52
   export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_harq_macros.tcl
+  # without a margin, repair after global routing left the worst hold path 0.03 ps
+  # from failing, at a data input of the first-touch table
+  export HOLD_SLACK_MARGIN = 20
 endif
 
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
