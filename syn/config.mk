@@ -112,4 +112,15 @@ ifeq ($(DESIGN_NAME),sop_cfe_top)
   export PLACE_PINS_ARGS = -exclude top:0-204 -exclude bottom:0-204 -exclude left:0-169 -exclude left:219-388
 endif
 
+# the HARQ banks are placed by hand, so that their clock pins sit next to the cells
+ifeq ($(DESIGN_NAME),sop_ldpc_harq)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 285.6 375.6
+  export CORE_AREA = 1.08 1.08 284.52 374.52
+  export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_harq_macros.tcl
+  # without a margin, repair after global routing left the worst hold path 0.03 ps
+  # from failing, at a data input of the first-touch table
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
