@@ -77,11 +77,11 @@ ifeq ($(DESIGN_NAME),sop_ldpc_ratercv)
 endif
 
 # routing took about 8 ps from the lanes' setup slack at WC, on the path from the
-# APP input through a lane's V2C adder, and 5 ps from their hold at BC into the
-# record memory, so both are repaired with a margin
+# APP input through a lane's V2C adder, and about 21 ps from their hold at BC into
+# the record memory's write enable, so both are repaired with a margin
 ifeq ($(DESIGN_NAME),sop_ldpc_lanes)
   export SETUP_SLACK_MARGIN = 40
-  export HOLD_SLACK_MARGIN = 20
+  export HOLD_SLACK_MARGIN = 50
 endif
 
 # the LDPC units' clock trees are built without sink clustering. With clustering, the
