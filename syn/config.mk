@@ -80,9 +80,12 @@ ifeq ($(SOP_BLOCK),ldpc)
   export CTS_ARGS = -repair_clock_nets
 endif
 
-# the core's ports at LANES = 384 need a longer die edge than its cells do
+# the core's ports at LANES = 384 need a longer die edge than its cells do. Its APP
+# tiles are placed by hand, because the macro placer packed them with 4 um between
+# neighbours and left the clock buffers of their far clock pins no room
 ifeq ($(DESIGN_NAME),sop_ldpc_core)
   export CORE_UTILIZATION = 20
+  export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_core_macros.tcl
 endif
 
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
