@@ -80,12 +80,15 @@ ifeq ($(SOP_BLOCK),ldpc)
   export CTS_ARGS = -repair_clock_nets
 endif
 
-# the core's ports at LANES = 384 need a longer die edge than its cells do. Its APP
-# tiles are placed by hand, because the macro placer packed them with 4 um between
-# neighbours and left the clock buffers of their far clock pins no room
+# the core's ports at LANES = 384 need a longer die edge than its cells do. At that
+# size its memory tiles and the pins of its clock-gated register banks are placed by
+# hand, to keep their clock trees short and alike
 ifeq ($(DESIGN_NAME),sop_ldpc_core)
   export CORE_UTILIZATION = 20
-  export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_core_macros.tcl
+  ifeq ($(SOP_LDPC_LANES),)
+    export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_core_macros.tcl
+    export IO_CONSTRAINTS = $(SOP_ROOT)/syn/sop_ldpc_core_pins.tcl
+  endif
 endif
 
 export POST_FINAL_REPORT_TCL = $(SOP_ROOT)/syn/pnr_checks.tcl
