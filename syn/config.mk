@@ -93,9 +93,15 @@ ifeq ($(SOP_BLOCK),ldpc)
   export CTS_ARGS = -repair_clock_nets
 endif
 
-# the core's ports at LANES = 384 need a longer die edge than its cells do
+# the core's ports at LANES = 384 need a longer die edge than its cells do. At that
+# size its memory tiles and the pins of its clock-gated register banks are placed by
+# hand, to keep their clock trees short and alike
 ifeq ($(DESIGN_NAME),sop_ldpc_core)
   export CORE_UTILIZATION = 20
+  ifeq ($(SOP_LDPC_LANES),)
+    export MACRO_PLACEMENT_TCL = $(SOP_ROOT)/syn/sop_ldpc_core_macros.tcl
+    export IO_CONSTRAINTS = $(SOP_ROOT)/syn/sop_ldpc_core_pins.tcl
+  endif
 endif
 
 # the front end is floorplanned by hand. The default die put the clock pin and the macro
