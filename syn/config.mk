@@ -84,11 +84,11 @@ ifeq ($(DESIGN_NAME),sop_ldpc_lanes)
   export HOLD_SLACK_MARGIN = 50
 endif
 
-# the LDPC units' clock trees are built without sink clustering. With clustering, the
-# macro sinks of sop_ldpc_harq got their own tree that arrived about 180 ps after the
-# register tree, and hold repair stopped at its buffer limit with -424 ps left at the
-# banks' data inputs. Without it the worst hold slack before repair was -1,241 ps at
-# the HARQ banks and -447 ps at the core's APP memory. Neither tree closes hold yet.
+# the LDPC units' clock trees are built without sink clustering. Neither form closed
+# hold at the HARQ banks or the core's APP memory under the macro placer's floorplans,
+# whose far clock pins drew the macro clock buffers away from their sinks. The hand
+# floorplans below mend that for the HARQ unit. The core still leaves hold unrepaired
+# after clock-tree synthesis (README, known issues).
 ifeq ($(SOP_BLOCK),ldpc)
   export CTS_ARGS = -repair_clock_nets
 endif
