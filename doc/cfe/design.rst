@@ -1228,3 +1228,30 @@ equalizer's multiplies remain the largest item, and ``sop_cfe_top`` holds
 about 1,700 cells of buffers on the nets between units. The loader's 48
 cells over its budget come from the generator in the whole-block netlist.
 The worst setup slack at the slow corner before placement is +666 ps.
+
+Layout
+------
+
+``make pnr BLOCK=cfe`` lays out the whole block with every port timed from
+the clock at ``i_clk``, so the clock tree's insertion delay is taken from the
+inputs' hold and the outputs' setup. With the flow's own floorplan (45 %
+utilization, a 373 um die) the macro placer put the 16 buffer macros in rows
+at the die edges and the pin placer put ``i_clk`` far from the clock root.
+Hold before repair was -1,237 ps at registers fed by the AXI4-Lite inputs,
+repair after clock-tree synthesis stopped with -1,052 ps left, and setup
+after global routing was -167 ps.
+
+The floorplan is therefore fixed in ``syn/config.mk`` and two scripts. The die
+is 231 um by 388 um. ``syn/cfe_macros.tcl`` places the eight pilot-store
+macros in a row at the bottom and the eight data-store macros in a row at the
+top, both turned so that their clock and address ends face a 50 um cell strip
+between the rows, and paired so that the pin edges of a pair face one 6 um
+channel. The nine register files stand in a column beside the last pair,
+with their pins toward a 26 um cell column at the right edge.
+``syn/cfe_pins.tcl`` places ``i_clk`` on the right edge at the end of the
+strip, and the pin placer keeps the other pins off the edges beside the macro
+rows. The clock tree uses sink clustering without dummy loads, which could not
+be legalized next to the macros.
+
+With this floorplan the run meets setup and hold after global routing. The
+README gives the state of the layout (Physical design).

@@ -341,6 +341,46 @@ scale and compare, +350 ps at 32 lanes). The shift network has +560 ps, the
 core +784 ps, the host +828 ps, the HARQ unit +970 ps (read data through the
 adders into the bank write data) and the rate recovery +1,037 ps.
 
+Layout
+------
+
+Layout runs unit by unit, with the pins between units cut at 1,500 ps as in
+synthesis and the chip pins at 600 ps maximum and 50 ps minimum delay, each
+timed from the clock at one flop of the unit. The shift network is laid out
+at LANES = 96 and the lanes at LANES = 32 (README, Physical design). Most
+units take the flow's own floorplan at the project's utilization. The HARQ
+unit and the core do not, because of their macro arrays.
+
+The fake macros of the platform carry every pin on one vertical edge, with
+the clock and address pins at one end of it. Left to the macro placer, the 20
+bank tiles of ``sop_ldpc_harq`` stood in two rows at the bottom and top of a
+394 um die, with their clock pins at the die edges and the cells in a strip
+between the rows. Clock-tree synthesis placed the macro clock buffers next to
+those pins, inside the macro halos, and detailed placement then moved them
+about 170 um into the strip. The macro clock arrived about 1.9 ns after the
+edge, against 0.64 ns at the registers, and hold repair stopped at its buffer
+limit with -1,240 ps left at the banks' write data. ``syn/sop_ldpc_harq_macros.tcl``
+now places the banks in a 286 um by 376 um die, bank 0 below a 36 um cell
+strip and bank 1 above it, both turned so that their clock and address pins
+face the strip. The two tiles of a column share their write data and face
+one 12 um channel, and the back edges of neighbouring pairs are 4 um apart.
+The first-touch table sits in the strip. Hold before repair is then -56 ps
+at worst, between two registers.
+
+The 48 APP tiles of ``sop_ldpc_core`` are placed by
+``syn/sop_ldpc_core_macros.tcl`` in four rows of twelve, in pairs whose pin
+edges face an 18 um channel, and ``syn/sop_ldpc_core_pins.tcl`` puts the pins
+of the clock-gated hard-decision and loader registers on one stretch of edge
+each, because spread over the die edge their subtrees delayed the whole tree.
+Clock-tree synthesis then finishes, but hold repair still leaves the APP
+tiles' write data short (README, known issues).
+
+Four units repair hold after clock-tree synthesis and global routing with a
+margin (``HOLD_SLACK_MARGIN``), because extraction after detailed routing
+took that much from paths into macros: the host and the HARQ unit 20 ps, the
+rate recovery 40 ps and the lanes 50 ps. The lanes also repair setup with a
+40 ps margin, for the path from the APP input through a lane's V2C adder.
+
 Storage map
 -----------
 

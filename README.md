@@ -74,8 +74,9 @@ top of its own run, from the `syn/config.mk` and `syn/constraint.sdc` that
 `make synth` uses, and `UNIT=<unit>` runs one of them. The delays at the pins
 between units are given in `doc/design.rst` (layout constraints). Each run
 must route every net without a DRC violation and meet setup and hold at
-3,125 ps at both corners. `syn/pnr_report.py` prints the figures below from
-the flow's reports.
+3,125 ps at both corners, with `core_clock` on `i_clk` at 3,125 ps and a
+minimum and a maximum delay on every other port. `syn/pnr_report.py` checks
+these and prints the figures below from the flow's reports.
 
 | unit | standard cells | macros | core area (µm²) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | unrouted nets | DRC violations | run time, peak memory |
 |---|---|---|---|---|---|---|---|---|
@@ -91,7 +92,10 @@ The figures come from runs of the flow command of `syn/run_pnr.sh`, started
 unit by unit with two cores each, and are printed by `syn/pnr_report.py`.
 `make pnr` itself has not been run end to end over all seven units in one
 call. The targets are no negative slack, no unrouted net and no DRC
-violation, and every unit meets them. Standard cells exclude tap and fill
+violation, and every unit meets them. The checks of the clock period and of
+the port delays were added to `syn/pnr_checks.tcl` after these runs and have
+not been run on the polar units. The polar decoder's flow settings did not
+change with them. Standard cells exclude tap and fill
 cells and include the buffers that layout adds.
 
 ### Reference packages
@@ -152,8 +156,8 @@ every lifting size from 2 to 384 by layered normalized min-sum, one edge of
 384 lanes a cycle with up to three layers in flight, and keeps the soft bits
 of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
 that a retransmission is combined with what was received before. It is not
-released: it misses its area target, the layout of its units with large
-macro arrays fails hold repair in clock-tree synthesis, and its netlist
+released: it misses its area target, `make pnr BLOCK=ldpc` fails because
+three of its eight unit layouts miss or have not finished, and its netlist
 simulation covers only the LANES = 64 build (known issues below).
 
 ```
@@ -193,6 +197,47 @@ The ports, registers, formats and rules are in `doc/ldpc/interface.rst`, the
 microarchitecture in `doc/ldpc/design.rst` and the design-review table in
 `doc/ldpc/design_review.rst`. Software sees the registers through
 `sw/sop_ldpc_regs.h`.
+
+### Physical design
+
+The block is above 40,000 standard cells, so layout is done unit by unit, as
+for the polar decoder. `make pnr BLOCK=ldpc` runs the stock OpenROAD flow on
+ASAP7 for each of sop_ldpc_harq, sop_ldpc_core, sop_ldpc_ratercv,
+sop_ldpc_graph, sop_ldpc_output and sop_ldpc_host at LANES = 384, and for the
+shift network at LANES = 96 and the lanes at LANES = 32, each as the top of
+its own run, from the `syn/config.mk` and `syn/constraint.sdc` that
+`make synth` uses. `LDPC_UNIT=<unit>` or `LDPC_UNIT=<unit>:<lanes>` runs one
+of them. The shift network and the lanes are built of one slice a lane, so
+the reduced builds lay out the same slice, select and record paths as the
+full ones. At LANES = 384 they would be about 44,000 and 135,000 cells, which
+do not fit a layout run on this machine. Each run must route every net
+without a DRC violation and meet setup and hold at 3,125 ps at both corners,
+with `core_clock` on `i_clk` at 3,125 ps and a minimum and a maximum delay on
+every other port. `syn/pnr_report.py` checks these from the flow's reports
+and prints the figures below. The floorplans of the HARQ unit and the core
+are fixed by hand (`doc/ldpc/design.rst`, section Layout).
+
+| unit | standard cells | macros | core area (µm²) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | unrouted nets | DRC violations | run time, peak memory |
+|---|---|---|---|---|---|---|---|---|
+| sop_ldpc_ratercv | 10,414 | 1 | 3,480 | +727 / +60 | +822 / +25 | 0 | 0 | 63 min, 4.0 GB |
+| sop_ldpc_graph | 7,979 | 0 | 1,987 | +781 / +100 | +1,271 / +22 | 0 | 0 | 137 min, 2.8 GB |
+| sop_ldpc_output | 5,929 | 2 | 4,789 | +824 / +92 | +1,246 / +23 | 0 | 0 | 58 min, 2.6 GB |
+| sop_ldpc_host | 7,945 | 1 | 2,662 | +653 / +37 | +778 / +16 | 0 | 0 | 107 min, 2.6 GB |
+| sop_ldpc_shift:96 | 11,876 | 0 | 4,002 | +397 / +24 | +1,078 / +2.0 | 0 | 0 | 129 min, 5.3 GB |
+| sop_ldpc_harq | routing not completed (known issues) | | | | | | | |
+| sop_ldpc_lanes:32 | 19,391 | 11 | 19,350 | +45 / +16 | +880 / −1.7 | 0 | 0 | 86 min, 8.4 GB |
+| sop_ldpc_core | misses hold, not routed (known issues) | | | | | | | |
+
+The figures come from runs of the flow command of `syn/run_pnr.sh`, one or
+more units at a time on eight shared cores, and are printed by
+`syn/pnr_report.py`. The run times therefore overstate a run alone. On the
+host, output, graph and shift-network layouts the clock and port-delay checks
+were run after the flow had ended, by loading the final database with
+`syn/pnr_checks.tcl` as the flow's final report step does. These five units
+meet every target. The HARQ unit, the lanes and the core do
+not yet (known issues), so `make pnr BLOCK=ldpc` fails.
+Standard cells exclude tap and fill cells and include the buffers that layout
+adds.
 
 ### Reference packages
 
@@ -263,27 +308,27 @@ rounding to 6 bits.
   every 32-lane group has its own select flops, and layout will add some.
   The synthesis maps every lane's kept blocks one by one and takes about 80
   minutes.
-- Layout (`make pnr BLOCK=ldpc`) runs the stock flow unit by unit from the
-  same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, every unit at
-  LANES = 384 except the shift network (LANES = 96) and the lanes
-  (LANES = 32), whose full-size runs do not fit a session on this machine.
-  `sop_ldpc_harq` and `sop_ldpc_core` fail in clock-tree synthesis: the
-  macro clock arrives late against the register tree, and hold repair stops
-  at its buffer limit with hold violations at the macro inputs. Two clock-tree
-  configurations were tried on each (the flow's default with sink clustering,
-  which left -424 ps at the HARQ banks' data inputs after 3,917 hold buffers,
-  and one tree without sink clustering, which left -1,241 ps at the HARQ
-  banks and -447 ps at the core's APP memory before repair).
-  `sop_ldpc_host` (one run, 7,018 cells and one macro, 2,662 µm² core) routed
-  every net with no DRC violation and met setup at both corners (+650 ps WC,
-  +775 ps BC) and hold at WC (+14 ps), but missed hold at BC by 2.7 ps, as the
-  polar decoder's sop_pathmem and sop_pattern did before their hold margin
-  (`HOLD_SLACK_MARGIN` in `syn/config.mk`), which this unit has not been given
-  yet. The runs of `sop_ldpc_graph` and `sop_ldpc_ratercv` passed clock-tree
-  synthesis and had not finished detailed routing, and `sop_ldpc_output`, the
-  shift network and the lanes have not been run. The figures come from
-  `syn/pnr_report.py` on the flow command of `syn/run_pnr.sh`.
-  Netlist simulation (`make gls BLOCK=ldpc`) runs on the LANES = 64
+- Layout: `make pnr BLOCK=ldpc` fails, because three of its eight units do
+  not yet meet the layout targets or have not finished (Physical design).
+  - `sop_ldpc_core` misses hold. Its hand floorplan (48 APP tiles in four
+    rows of pairs around pin channels, the hard-decision and loader pins on
+    one stretch of edge each) lets clock-tree synthesis finish, where the
+    macro placer's floorplan stopped it at the hold-buffer limit. Hold repair
+    still leaves violations at the APP memory's write data after 3,157
+    buffers in clock-tree synthesis and 2,716 after global routing, with
+    -8.5 ps at BC (`load_data_r` into an APP tile) and +572 ps setup after
+    global routing. Its detailed routing was stopped by the machine's memory
+    limit at 12.7 GB, with other layouts running, so it has no routed figure.
+  - `sop_ldpc_lanes:32` missed hold at BC by 1.7 ps into the record memory's
+    write enable (setup +45 ps) with a hold margin of 20 ps. The margin is now
+    50 ps. With it the run reached +21 ps setup and +23 ps hold after global
+    routing, and its detailed routing has not been run.
+  - `sop_ldpc_harq` meets setup and hold after global routing with its hand
+    floorplan (+629 ps setup, +19.5 ps hold, no overflow), where the macro
+    placer's floorplan stopped clock-tree synthesis at the hold-buffer limit
+    with -1,240 ps. Its detailed routing has not been completed, so it has
+    no routed figure.
+- Netlist simulation (`make gls BLOCK=ldpc`) runs on the LANES = 64
   synthesis netlist with zero-delay cells only, not on the LANES = 384 netlist
   nor on a routed one, and the Verilator runs start from random two-state
   values (only the Icarus reset check starts from unknown values). It shares
@@ -339,8 +384,9 @@ estimates the channel from the PDCCH DMRS, combines the antennas, soft-demaps
 QPSK, removes the PDCCH scrambling and sends E = 108 AL soft bits in the
 polar decoder's LLR packet format, with a descriptor in the polar decoder's
 job format, so that its two outputs can be wired straight to `sop_top`. It is
-in development and not released: it misses its area target, and its
-netlist-simulation and layout targets are not built (known issues below).
+in development and not released: it misses its area target, its
+netlist-simulation target is not built and its layout has not finished
+(known issues below).
 
 ```
  job AXIS ─► sop_cfe_host: CORESET queue (2), candidate queue (16), setup, ──► job-out queue (4) ─► job out AXIS
@@ -380,6 +426,25 @@ The ports, descriptor formats, processing steps, registers and rules are in
 `doc/cfe/interface.rst`, the microarchitecture in `doc/cfe/design.rst` and
 the design-review table in `doc/cfe/design_review.rst`. Software sees the
 registers through `sw/sop_cfe_regs.h`.
+
+### Physical design
+
+The block has 37,363 standard cells in `make synth BLOCK=cfe`, below the
+40,000 at which the requirements allow unit-by-unit layout, so
+`make pnr BLOCK=cfe` lays it out whole: the stock OpenROAD flow on ASAP7 with
+`sop_cfe_top` as the top, from the `syn/config.mk` and `syn/constraint.sdc`
+that `make synth` uses. Every port is a chip pin, timed from the clock at
+`i_clk` with 600 ps maximum and 50 ps minimum input and output delays. The run
+must route every net without a DRC violation and meet setup and hold at
+3,125 ps at both corners, with `core_clock` on `i_clk` at 3,125 ps and a
+minimum and a maximum delay on every other port, which `syn/pnr_report.py`
+checks from the flow's reports. The floorplan is fixed by hand
+(`doc/cfe/design.rst`, section Layout).
+
+With that floorplan the run meets setup and hold after global routing
+(+369 ps setup at WC, +0.01 ps hold at BC, no overflow). Its detailed routing
+has not been completed, so the block has no routed figure yet and
+`make pnr BLOCK=cfe` fails (known issues).
 
 ### Reference packages
 
@@ -431,8 +496,15 @@ every candidate of every top-level run whose outputs are always ready.
   its six combining multiplies and two 25 x 12 gain multiplies, and the nets
   between units carry about 1,700 cells of buffers. The table is in
   `doc/cfe/design.rst`, section Area.
-- `make gls` and `make pnr` are not built for the front end and fail with a
-  message. `make coverage` leaves out the two system tests, whose second
+- Layout: `make pnr BLOCK=cfe` fails, because the block's layout has not
+  been completed. With its hand floorplan it meets setup and hold after global
+  routing (+369 ps setup at WC, +0.01 ps hold at BC, after 5,425 hold buffers
+  in clock-tree synthesis and 195 after global routing), where the flow's own
+  floorplan left -167 ps setup after global routing. Its detailed routing ran
+  beside three other layouts and had not finished, so the routed DRC count
+  and slack are not known.
+- `make gls` is not built for the front end and fails with a message.
+  `make coverage` leaves out the two system tests, whose second
   build would double its time. `make formal` proves buffer ownership in
   `sop_cfe_buffer` alone, by k-induction at depth 4 under the host's rules as
   assumptions, with the memories cut. No proof covers one job-out descriptor
@@ -523,6 +595,6 @@ uses every core).
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test | the same for `dv/ldpc/mutants/mutants.tsv`, each against its unit test | the same for `dv/cfe/mutants/mutants.tsv`, against unit and top-level tests |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the full design | the same for `sop_ldpc_top` at LANES = 384, with every unit beside its budget | the same for `sop_cfe_top`, with every unit beside its budget |
 | `make gls` | the `make synth` netlist (synthesized first if missing) with the ASAP7 cell models, on the short noiseless set in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | the LANES = 64 `make synth` netlist (synthesized first if missing) with the cell and macro models, on every LANES = 64 top-level test of `dv/ldpc/tests.list` in Verilator and from an unknown state through reset in Icarus Verilog 13, outside CI | not built, fails with a message |
-| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | the same for every LDPC unit (or `LDPC_UNIT=<unit>` or `<unit>:<lanes>`), the shift network at LANES = 96 and the lanes at LANES = 32 | not built, fails with a message |
+| `make pnr` | ASAP7 layout of every unit (or of `UNIT=<unit>`) at the WC and BC corners, then the layout report (outside CI) | the same for every LDPC unit (or `LDPC_UNIT=<unit>` or `<unit>:<lanes>`), the shift network at LANES = 96 and the lanes at LANES = 32 | the same for the whole block |
 | `make accuracy` | block error rate of the fixed-point model against the floating-point model (offline, about 15 minutes on 4 cores) | the same at A1, A2 and A3 (offline, about 25 minutes on 3 cores of a loaded machine) | block error rate of the fixed-point model against the floating-point model of the same estimator and against perfect channel knowledge, through the polar decoder's fixed-point model, at P1 and P2 (offline, about 50 minutes on 2 cores of a loaded machine) |
 | `make tables` | regenerates `rtl/sop_tables_pkg.sv` from py3gpp | regenerates `rtl/ldpc/sop_ldpc_tables_pkg.sv` from py3gpp, with the edge order searched on the cycle model (about 70 s) | nothing: the front end has no generated table, and the target says so |
