@@ -373,7 +373,12 @@ edges face an 18 um channel, and ``syn/sop_ldpc_core_pins.tcl`` puts the pins
 of the clock-gated hard-decision and loader registers on one stretch of edge
 each, because spread over the die edge their subtrees delayed the whole tree.
 Clock-tree synthesis then finishes, but hold repair still leaves the APP
-tiles' write data short (README, known issues).
+tiles' write data short (README, known issues). The macro clock arrives
+about 100 ps after the register tree that the pin delays are timed from,
+because the three clock gates hang in the macro tree, whose leaves are
+padded to match them, and because the root wire of that tree is longer than
+clock-tree synthesis estimates. Every path from ``i_lane_app`` to the tiles'
+write data then needs hold buffers.
 
 Four units repair hold after clock-tree synthesis and global routing with a
 margin (``HOLD_SLACK_MARGIN``), because extraction after detailed routing

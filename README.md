@@ -314,11 +314,15 @@ rounding to 6 bits.
     rows of pairs around pin channels, the hard-decision and loader pins on
     one stretch of edge each) lets clock-tree synthesis finish, where the
     macro placer's floorplan stopped it at the hold-buffer limit. Hold repair
-    still leaves violations at the APP memory's write data after 3,157
-    buffers in clock-tree synthesis and 2,716 after global routing, with
-    -8.5 ps at BC (`load_data_r` into an APP tile) and +572 ps setup after
-    global routing. Its detailed routing was stopped by the machine's memory
-    limit at 12.7 GB, with other layouts running, so it has no routed figure.
+    in clock-tree synthesis leaves 93 endpoints failing (-28 ps at BC) after
+    3,157 buffers. Repair after global routing ends at +0.015 ps by its own
+    estimate after 2,716 more, but the step's timing report then gives
+    -8.5 ps at BC (`load_data_r` into an APP tile), with +572 ps setup. The
+    macro clock still arrives about 100 ps after the register tree, because
+    the clock gates sit in the macro tree and the tree's root wire is longer
+    than clock-tree synthesis estimates. Its detailed routing was stopped by
+    the machine's memory limit at 12.7 GB, with other layouts running, so it
+    has no routed figure.
   - `sop_ldpc_lanes:32` missed hold at BC by 1.7 ps into the record memory's
     write enable (setup +45 ps) with a hold margin of 20 ps. The margin is now
     50 ps. With it the run reached +21 ps setup and +23 ps hold after global
