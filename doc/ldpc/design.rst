@@ -365,7 +365,8 @@ strip and bank 1 above it, both turned so that their clock and address pins
 face the strip. The two tiles of a column share their write data and face
 one 12 um channel, and the back edges of neighbouring pairs are 4 um apart.
 The first-touch table sits in the strip. Hold before repair is then -56 ps
-at worst, between two registers.
+at worst, between two registers, and the routed unit misses hold at BC by
+4.2 ps into a bank's write data (README, known issues).
 
 The 48 APP tiles of ``sop_ldpc_core`` are placed by
 ``syn/sop_ldpc_core_macros.tcl`` in four rows of twelve, in pairs whose pin

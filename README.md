@@ -157,7 +157,7 @@ every lifting size from 2 to 384 by layered normalized min-sum, one edge of
 of every code block in an on-chip HARQ buffer of 8,192 words of 32 values, so
 that a retransmission is combined with what was received before. It is not
 released: it misses its area target, `make pnr BLOCK=ldpc` fails because
-three of its eight unit layouts miss or have not finished, and its netlist
+three of its eight unit layouts miss hold, and its netlist
 simulation covers only the LANES = 64 build (known issues below).
 
 ```
@@ -224,7 +224,7 @@ are fixed by hand (`doc/ldpc/design.rst`, section Layout).
 | sop_ldpc_output | 5,929 | 2 | 4,789 | +824 / +92 | +1,246 / +23 | 0 | 0 | 58 min, 2.6 GB |
 | sop_ldpc_host | 7,945 | 1 | 2,662 | +653 / +37 | +778 / +16 | 0 | 0 | 107 min, 2.6 GB |
 | sop_ldpc_shift:96 | 11,876 | 0 | 4,002 | +397 / +24 | +1,078 / +2.0 | 0 | 0 | 129 min, 5.3 GB |
-| sop_ldpc_harq | routing not completed (known issues) | | | | | | | |
+| sop_ldpc_harq | 13,321 | 21 | 105,821 | +642 / +17 | +760 / −4.2 | 0 | 0 | 105 min, 10.2 GB |
 | sop_ldpc_lanes:32 | 19,391 | 11 | 19,350 | +45 / +16 | +880 / −1.7 | 0 | 0 | 86 min, 8.4 GB |
 | sop_ldpc_core | misses hold, not routed (known issues) | | | | | | | |
 
@@ -234,8 +234,8 @@ more units at a time on eight shared cores, and are printed by
 host, output, graph and shift-network layouts the clock and port-delay checks
 were run after the flow had ended, by loading the final database with
 `syn/pnr_checks.tcl` as the flow's final report step does. These five units
-meet every target. The HARQ unit, the lanes and the core do
-not yet (known issues), so `make pnr BLOCK=ldpc` fails.
+meet every target. The HARQ unit and the lanes miss hold at BC by a few ps, and the core
+misses hold and has not been routed (known issues), so `make pnr BLOCK=ldpc` fails.
 Standard cells exclude tap and fill cells and include the buffers that layout
 adds.
 
@@ -309,7 +309,7 @@ rounding to 6 bits.
   The synthesis maps every lane's kept blocks one by one and takes about 80
   minutes.
 - Layout: `make pnr BLOCK=ldpc` fails, because three of its eight units do
-  not yet meet the layout targets or have not finished (Physical design).
+  not yet meet the layout targets (Physical design).
   - `sop_ldpc_core` misses hold. Its hand floorplan (48 APP tiles in four
     rows of pairs around pin channels, the hard-decision and loader pins on
     one stretch of edge each) lets clock-tree synthesis finish, where the
@@ -327,11 +327,13 @@ rounding to 6 bits.
     write enable (setup +45 ps) with a hold margin of 20 ps. The margin is now
     50 ps. With it the run reached +21 ps setup and +23 ps hold after global
     routing, and its detailed routing has not been run.
-  - `sop_ldpc_harq` meets setup and hold after global routing with its hand
-    floorplan (+629 ps setup, +19.5 ps hold, no overflow), where the macro
-    placer's floorplan stopped clock-tree synthesis at the hold-buffer limit
-    with -1,240 ps. Its detailed routing has not been completed, so it has
-    no routed figure.
+  - `sop_ldpc_harq` misses hold at BC by 4.2 ps, from a combine pipeline
+    register into a bank's write data. With its hand floorplan every net is
+    routed with no DRC violation and setup holds at both corners (+642 ps WC,
+    +760 ps BC), where the macro placer's floorplan stopped clock-tree
+    synthesis at the hold-buffer limit with -1,240 ps. Its hold margin of
+    20 ps left +19.5 ps after global routing, and routing took about 24 ps of
+    it. A larger margin has not been tried.
 - Netlist simulation (`make gls BLOCK=ldpc`) runs on the LANES = 64
   synthesis netlist with zero-delay cells only, not on the LANES = 384 netlist
   nor on a routed one, and the Verilator runs start from random two-state
