@@ -383,9 +383,12 @@ write data then needs hold buffers.
 
 Four units repair hold after clock-tree synthesis and global routing with a
 margin (``HOLD_SLACK_MARGIN``), because extraction after detailed routing
-took that much from paths into macros: the host and the HARQ unit 20 ps, the
-rate recovery 40 ps and the lanes 50 ps. The lanes also repair setup with a
-40 ps margin, for the path from the APP input through a lane's V2C adder.
+takes slack from their short paths: the host and the HARQ unit 20 ps, the
+rate recovery 40 ps and the lanes 50 ps. Routing took about 24 ps in the
+HARQ unit and 21 ps in the lanes, so the HARQ unit's margin is short, and
+the lanes' 50 ps has not been through a routed run (README, known issues).
+The lanes also repair setup with a 40 ps margin, for the path from the APP
+input through a lane's V2C adder.
 
 Storage map
 -----------

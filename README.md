@@ -234,8 +234,9 @@ more units at a time on eight shared cores, and are printed by
 host, output, graph and shift-network layouts the clock and port-delay checks
 were run after the flow had ended, by loading the final database with
 `syn/pnr_checks.tcl` as the flow's final report step does. These five units
-meet every target. The HARQ unit and the lanes miss hold at BC by a few ps, and the core
-misses hold and has not been routed (known issues), so `make pnr BLOCK=ldpc` fails.
+meet every target. The HARQ unit and the lanes miss hold at BC by a few ps,
+and the core misses hold and has not been routed (known issues), so
+`make pnr BLOCK=ldpc` fails.
 Standard cells exclude tap and fill cells and include the buffers that layout
 adds.
 
